@@ -9,10 +9,28 @@ INC := -Irtl/include
 all: lint elab test
 
 # LINT
-# Verilator waivers are in rtl/dbd_lint.vlt, each with its reason.
+# Verilator -Wall and slang -Weverything on the top level and on every unit file list that layout takes.
+# Any warning fails. Waivers are kept in rtl/dbd_lint.vlt and rtl/dbd_lint_slang.f, each with its reason,
+# so a waiver comment or diagnostic pragma in the RTL fails too.
+LINT_UNITS := ddc mf btp det lre hdr trk dmp sch ldpc out
 lint:
-	verilator --lint-only -Wall $(INC) rtl/dbd_lint.vlt -f $(TOP_F) --top-module dbd_top
-	slang $(INC) -f $(TOP_F) --top dbd_top -Weverything -Wno-unused -Wno-padded-struct -Wno-implicit-net-port -q
+	@mkdir -p build/lint
+	@status=0; \
+	grep -rn -e 'lint_off' -e 'pragma *diagnostic' rtl --include='*.v' --include='*.vh' >build/lint/source_waivers.txt; \
+	case $$? in \
+	  0) cat build/lint/source_waivers.txt; echo "FAIL lint: waivers in the RTL source"; status=1 ;; \
+	  1) ;; \
+	  *) echo "FAIL lint: cannot search rtl"; status=1 ;; \
+	esac; \
+	for build in top $(LINT_UNITS); do \
+	  if [ $$build = top ]; then list=rtl/dbd_top.f; top=dbd_top; else list=rtl/$$build.f; top=dbd_$$build; fi; \
+	  verilator --lint-only -Wall $(INC) rtl/dbd_lint.vlt -f $$list --top-module $$top \
+	    >build/lint/$$build.verilator.log 2>&1 || { cat build/lint/$$build.verilator.log; echo "FAIL lint: verilator $$list"; status=1; }; \
+	  slang $(INC) -f $$list --top $$top -Weverything -Werror --error-limit 0 -f rtl/dbd_lint_slang.f -q \
+	    >build/lint/$$build.slang.log 2>&1 || { cat build/lint/$$build.slang.log; echo "FAIL lint: slang $$list"; status=1; }; \
+	done; \
+	[ $$status = 0 ] && echo "PASS lint: top and $(words $(LINT_UNITS)) units"; \
+	exit $$status
 
 # ELABORATION
 elab:

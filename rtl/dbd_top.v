@@ -39,10 +39,7 @@ module dbd_top (
     irq
 );
 
-  // The shared constant file holds more than the top uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // PORTS
   input wire clk;
@@ -163,6 +160,7 @@ module dbd_top (
   wire                              lre_est_valid;
   wire [             DBD_CAR_W-1:0] lre_est_car;
   wire [            DBD_FREQ_W-1:0] lre_est_freq;
+  wire [           DBD_PHASE_W-1:0] lre_est_phase;
   wire                              lre_sym_valid;
   wire [             DBD_CAR_W-1:0] lre_sym_car;
   wire [            DBD_KIND_W-1:0] lre_sym_kind;
@@ -498,7 +496,7 @@ module dbd_top (
       .lre_est_valid(lre_est_valid),
       .lre_est_car  (lre_est_car),
       .lre_est_freq (lre_est_freq),
-      .lre_est_phase(),
+      .lre_est_phase(lre_est_phase),
       .lre_sym_valid(lre_sym_valid),
       .lre_sym_car  (lre_sym_car),
       .lre_sym_kind (lre_sym_kind),

@@ -4,10 +4,7 @@ module dbd_btp (
     input  wire            rst_n,
     input  wire            ddc_sf_pulse,
     input  wire [     1:0] ddc_sfn,
-    // A window is issued whatever its carrier's state, and det drops it.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     7:0] cfg_car_en,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [8*24-1:0] cfg_car_cps,
     input  wire [8*24-1:0] cfg_car_dueofs,
     input  wire [     7:0] cfg_vno_en,
@@ -30,14 +27,12 @@ module dbd_btp (
     output wire [     2:0] btp_ooo_vno
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_btp_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam CFG_IDLE = 1'b0;
   localparam CFG_READ = 1'b1;
+  localparam [BTP_CAP_W-1:0] CAP_LIMIT = BTP_CAP_MAX;
 
   integer                          v;
   integer                          v_hit;
@@ -116,7 +111,7 @@ module dbd_btp (
     end else if (cfg_write) begin
       case (reg_sel)
         BTP_REG_BASE: cfg_refuse = cfg_vno_en[reg_vno];
-        BTP_REG_CAP: cfg_refuse = cfg_vno_en[reg_vno] || (wdata_size > BTP_CAP_MAX) || cap_under;
+        BTP_REG_CAP: cfg_refuse = cfg_vno_en[reg_vno] || (wdata_size > CAP_LIMIT) || cap_under;
         BTP_REG_STATUS: cfg_refuse = 1'b1;
         BTP_REG_COUNT0: cfg_refuse = count_locked || count_over;
         BTP_REG_COUNT1: cfg_refuse = count_locked || count_over;
@@ -177,26 +172,23 @@ module dbd_btp (
       btp_cfg_err   <= 1'b0;
     end else begin
       btp_cfg_ready <= 1'b0;
-      case (cfg_state)
-        CFG_IDLE: begin
-          if (cfg_start) begin
-            if (cfg_ram_read) begin
-              cfg_state     <= CFG_READ;
-              cfg_read_high <= entry_high;
-            end else begin
-              btp_cfg_ready <= 1'b1;
-              btp_cfg_err   <= cfg_refuse;
-              btp_cfg_rdata <= (cfg_write || cfg_refuse || is_plan) ? 32'd0 : reg_rdata;
-            end
+      if (cfg_state == CFG_IDLE) begin
+        if (cfg_start) begin
+          if (cfg_ram_read) begin
+            cfg_state     <= CFG_READ;
+            cfg_read_high <= entry_high;
+          end else begin
+            btp_cfg_ready <= 1'b1;
+            btp_cfg_err   <= cfg_refuse;
+            btp_cfg_rdata <= (cfg_write || cfg_refuse || is_plan) ? 32'd0 : reg_rdata;
           end
         end
-        CFG_READ: begin
-          cfg_state     <= CFG_IDLE;
-          btp_cfg_ready <= 1'b1;
-          btp_cfg_err   <= 1'b0;
-          btp_cfg_rdata <= cfg_read_high ? ram_rdata[63:32] : ram_rdata[31:0];
-        end
-      endcase
+      end else begin
+        cfg_state     <= CFG_IDLE;
+        btp_cfg_ready <= 1'b1;
+        btp_cfg_err   <= 1'b0;
+        btp_cfg_rdata <= cfg_read_high ? ram_rdata[63:32] : ram_rdata[31:0];
+      end
     end
   end
 

@@ -15,11 +15,8 @@ module dbd_btp_due (
     output reg signed [    35:0] due_time
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_btp_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam HALF_W = BTP_CPS_W / 2;
   localparam PART_W = DBD_START_W + HALF_W;
@@ -49,8 +46,22 @@ module dbd_btp_due (
   // PARTIAL PRODUCTS AND OFFSET
   wire [DBD_CAR_W-1:0] ent_car = ent_entry[BTP_CAR_LSB+:DBD_CAR_W];
   wire [DBD_START_W-1:0] ent_start = ent_entry[BTP_START_LSB+:DBD_START_W];
-  wire [BTP_CPS_W-1:0] ent_cps = cfg_car_cps[ent_car*BTP_CPS_W+:BTP_CPS_W];
-  wire [BTP_DUEOFS_W-1:0] ent_ofs = cfg_car_dueofs[ent_car*BTP_DUEOFS_W+:BTP_DUEOFS_W];
+  wire [BTP_CPS_W-1:0] car_cps[0:DBD_NCAR-1];
+  wire [BTP_DUEOFS_W-1:0] car_ofs[0:DBD_NCAR-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < DBD_NCAR; g = g + 1) begin : g_car
+      assign car_cps[g] = cfg_car_cps[g*BTP_CPS_W+:BTP_CPS_W];
+      assign car_ofs[g] = cfg_car_dueofs[g*BTP_DUEOFS_W+:BTP_DUEOFS_W];
+    end
+  endgenerate
+
+  wire [BTP_CPS_W-1:0] ent_cps = car_cps[ent_car];
+  wire [BTP_DUEOFS_W-1:0] ent_ofs = car_ofs[ent_car];
+  wire [PART_W-1:0] start_wide = {{HALF_W{1'b0}}, ent_start};
+  wire [PART_W-1:0] cps_lo_wide = {{DBD_START_W{1'b0}}, ent_cps[HALF_W-1:0]};
+  wire [PART_W-1:0] cps_hi_wide = {{DBD_START_W{1'b0}}, ent_cps[BTP_CPS_W-1:HALF_W]};
 
   reg mul_valid;
   reg [DBD_VNO_W-1:0] mul_vno;
@@ -72,8 +83,8 @@ module dbd_btp_due (
     mul_vno   <= ent_vno;
     mul_slot  <= ent_slot;
     mul_entry <= ent_entry;
-    mul_lo    <= ent_start * ent_cps[HALF_W-1:0];
-    mul_hi    <= ent_start * ent_cps[BTP_CPS_W-1:HALF_W];
+    mul_lo    <= start_wide * cps_lo_wide;
+    mul_hi    <= start_wide * cps_hi_wide;
     mul_ofs   <= ent_ofs;
   end
 
@@ -92,10 +103,7 @@ module dbd_btp_due (
       }
   );
   wire signed [SUM_W-1:0] sum_half = $signed({{(SUM_W - 1) {1'b0}}, 1'b1}) <<< (BTP_CPS_FRAC - 1);
-  // The fraction bits and the spare top bits of the sum are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] sum_total = sum_lo + sum_hi + sum_ofs + sum_half;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +117,7 @@ module dbd_btp_due (
     due_vno   <= mul_vno;
     due_slot  <= mul_slot;
     due_entry <= mul_entry;
-    due_time  <= sum_total[BTP_CPS_FRAC+:BTP_DUE_W];
+    due_time  <= $signed(sum_total[BTP_CPS_FRAC+:BTP_DUE_W]);
   end
 
 endmodule

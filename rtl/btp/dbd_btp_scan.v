@@ -37,11 +37,8 @@ module dbd_btp_scan (
     output reg         [     2:0] btp_ooo_vno
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_btp_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   integer v;
   integer v_want;
@@ -102,8 +99,19 @@ module dbd_btp_scan (
     end
   end
 
-  wire [BTP_AW-1:0] pick_base = plan_base[load_pick*BTP_AW+:BTP_AW];
-  wire [BTP_AW-1:0] pick_cap = plan_cap[load_pick*BTP_AW+:BTP_AW];
+  wire [BTP_AW-1:0] vno_base[0:DBD_NVNO-1];
+  wire [BTP_AW-1:0] vno_cap [0:DBD_NVNO-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < DBD_NVNO; g = g + 1) begin : g_vno
+      assign vno_base[g] = plan_base[g*BTP_AW+:BTP_AW];
+      assign vno_cap[g]  = plan_cap[g*BTP_AW+:BTP_AW];
+    end
+  endgenerate
+
+  wire [BTP_AW-1:0] pick_base = vno_base[load_pick];
+  wire [BTP_AW-1:0] pick_cap = vno_cap[load_pick];
 
   assign load_req = load_any;
   assign load_vno = load_pick;

@@ -14,20 +14,28 @@ module dbd_mult #(
   localparam PROD_W = A_W + B_W;
 
   // PARTIAL PRODUCTS
+  // Operands are sign-extended to the product width, as the language does implicitly, so both
+  // sides of each multiply have one type. Synthesis removes the copied sign bits again.
   reg signed  [A_W+HIGH_W-1:0] high_q;
   reg signed  [   A_W+LOW_W:0] low_q;
 
-  wire signed [    HIGH_W-1:0] b_high = b[B_W-1:LOW_W];
-  wire signed [       LOW_W:0] b_low = {1'b0, b[LOW_W-1:0]};
+  wire signed [A_W+HIGH_W-1:0] a_high = $signed({{HIGH_W{a[A_W-1]}}, a});
+  wire signed [A_W+HIGH_W-1:0] b_high = $signed({{A_W{b[B_W-1]}}, b[B_W-1:LOW_W]});
+  wire signed [   A_W+LOW_W:0] a_low = $signed({{(LOW_W + 1) {a[A_W-1]}}, a});
+  wire signed [   A_W+LOW_W:0] b_low = $signed({{A_W{1'b0}}, 1'b0, b[LOW_W-1:0]});
 
   always @(posedge clk) begin
-    high_q <= a * b_high;
-    low_q  <= a * b_low;
+    high_q <= a_high * b_high;
+    low_q  <= a_low * b_low;
   end
 
   // SUM
-  wire signed [PROD_W-1:0] high_ext = {{(PROD_W - A_W - HIGH_W) {high_q[A_W+HIGH_W-1]}}, high_q};
-  wire signed [PROD_W-1:0] low_ext = {{(PROD_W - A_W - LOW_W - 1) {low_q[A_W+LOW_W]}}, low_q};
+  wire signed [PROD_W-1:0] high_ext = $signed(
+      {{(PROD_W - A_W - HIGH_W) {high_q[A_W+HIGH_W-1]}}, high_q}
+  );
+  wire signed [PROD_W-1:0] low_ext = $signed(
+      {{(PROD_W - A_W - LOW_W - 1) {low_q[A_W+LOW_W]}}, low_q}
+  );
 
   always @(posedge clk) begin
     product <= (high_ext <<< LOW_W) + low_ext;

@@ -44,10 +44,7 @@ module dbd_ram_1r1w #(
       wire [            MACRO_AW-1:0] pending_addr_local;
       wire [              BANK_W-1:0] pending_bank;
       wire [               PAD_W-1:0] pending_wdata_pad;
-      // Bits above WIDTH in the last slice are padding and never read.
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [               PAD_W-1:0] macro_rdata_pad;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire [         BANKS*PAD_W-1:0] bank_rdata;  // banks side by side
       wire                            read_hits_pending;
 

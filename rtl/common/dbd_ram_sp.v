@@ -38,10 +38,7 @@ module dbd_ram_sp #(
       wire [MACRO_AW-1:0] addr_local;
       wire [  BANK_W-1:0] addr_bank;
       wire [   PAD_W-1:0] wdata_pad;
-      // Bits above WIDTH in the last slice are padding and never read.
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [PAD_W-1:0] rdata_pad;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire [BANKS*PAD_W-1:0] bank_rdata;  // banks side by side
       reg  [  BANK_W-1:0] read_bank;  // bank of the last read
 

@@ -30,10 +30,8 @@ module dbd_dmp (
     dmp_end_esno
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_dmp_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam TAG_W = 1 + DMP_LANE_W + 1;
   localparam QUEUE_DEPTH = DMP_QDEPTH;
@@ -41,6 +39,8 @@ module dbd_dmp (
   localparam QUEUE_FILL_W = 3;
   localparam [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_DEPTH - 1;
   localparam [QUEUE_FILL_W-1:0] QUEUE_FULL = QUEUE_DEPTH;
+  localparam LANE_BIT_W = DMP_LANE_W + 3;
+  localparam [LANE_BIT_W-1:0] LANE_BITS = DBD_LLR_W;
 
   input wire clk;
   input wire rst_n;
@@ -213,13 +213,12 @@ module dbd_dmp (
   wire demap_buf = demap_tag[TAG_W-1];
   wire [DMP_LANE_W-1:0] demap_lane = demap_tag[1+:DMP_LANE_W];
   wire demap_last = demap_tag[0];
+  wire [LANE_BIT_W-1:0] demap_bit = {3'd0, demap_lane} * LANE_BITS;
 
   always @(posedge clk) begin
     if (demap_valid) begin
       for (b = 0; b < DMP_MAXBITS; b = b + 1) begin
-        stage[{
-          demap_buf, b[1:0]
-        }][demap_lane*DBD_LLR_W+:DBD_LLR_W] <= demap_llr[b*DBD_LLR_W+:DBD_LLR_W];
+        stage[{demap_buf, b[1:0]}][demap_bit+:DBD_LLR_W] <= demap_llr[b*DBD_LLR_W+:DBD_LLR_W];
       end
     end
   end
@@ -345,10 +344,7 @@ module dbd_dmp (
   reg [DMP_NBUF-1:0] freed;
   reg end_any;
   reg [DBD_CAR_W-1:0] end_pick;
-  // Read by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [DBD_NCAR-1:0] end_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
   integer e;
 
   always @(*) begin

@@ -16,10 +16,8 @@ module dbd_dmp_demap #(
     out_tag
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_dmp_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DEPTH = 11;
   localparam PROD_W = DBD_SAMP_W + DMP_TRIG_W;
@@ -182,10 +180,7 @@ module dbd_dmp_demap #(
   wire signed [PROD_W-1:0] prod_q[0:DMP_NANGLE-1];
   reg signed [DMP_PROJ_W-1:0] proj[0:DMP_NANGLE-1];
   reg signed [DMP_PROJ_W-1:0] proj_next[0:DMP_NANGLE-1];
-  // Only the rounded middle bits of the sum are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg signed [PROD_W:0] proj_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
   generate
@@ -218,7 +213,7 @@ module dbd_dmp_demap #(
   always @(*) begin
     for (k = 0; k < DMP_NANGLE; k = k + 1) begin
       proj_sum = prod_i[k] + prod_q[k] + 33'sd8192;
-      proj_next[k] = proj_sum[DMP_PROJ_W+13:14];
+      proj_next[k] = $signed(proj_sum[DMP_PROJ_W+13:14]);
     end
   end
 
@@ -281,11 +276,13 @@ module dbd_dmp_demap #(
         ) u_outer (
             .clk(clk),
             .a(proj[g]),
-            .b({1'b0, radius_out3}),
+            .b($signed({1'b0, radius_out3})),
             .product(outer_rp[g])
         );
       end else begin : g_even
-        assign outer_rp[g] = {{(RP_W - DMP_PROJ_W - 12) {proj5[g][DMP_PROJ_W-1]}}, proj5[g], 12'd0};
+        assign outer_rp[g] = $signed(
+            {{(RP_W - DMP_PROJ_W - 12) {proj5[g][DMP_PROJ_W-1]}}, proj5[g], 12'd0}
+        );
       end
     end
   endgenerate
@@ -296,7 +293,7 @@ module dbd_dmp_demap #(
   ) u_inner3 (
       .clk(clk),
       .a(proj[3]),
-      .b({1'b0, radius_in3}),
+      .b($signed({1'b0, radius_in3})),
       .product(inner_rp3)
   );
 
@@ -306,7 +303,7 @@ module dbd_dmp_demap #(
   ) u_inner9 (
       .clk(clk),
       .a(proj[9]),
-      .b({1'b0, radius_in3}),
+      .b($signed({1'b0, radius_in3})),
       .product(inner_rp9)
   );
 
@@ -315,8 +312,8 @@ module dbd_dmp_demap #(
       .B_W(DMP_RADIUS_W + 1)
   ) u_outer_sq (
       .clk(clk),
-      .a({1'b0, radius_out3}),
-      .b({1'b0, radius_out3}),
+      .a($signed({1'b0, radius_out3})),
+      .b($signed({1'b0, radius_out3})),
       .product(outer_sq)
   );
 
@@ -325,13 +322,13 @@ module dbd_dmp_demap #(
       .B_W(DMP_RADIUS_W + 1)
   ) u_inner_sq (
       .clk(clk),
-      .a({1'b0, radius_in3}),
-      .b({1'b0, radius_in3}),
+      .a($signed({1'b0, radius_in3})),
+      .b($signed({1'b0, radius_in3})),
       .product(inner_sq)
   );
 
   // POINT METRICS
-  localparam signed [DMP_METRIC_W-1:0] FLOOR = {1'b1, {(DMP_METRIC_W - 1) {1'b0}}};
+  localparam signed [DMP_METRIC_W-1:0] FLOOR = $signed({1'b1, {(DMP_METRIC_W - 1) {1'b0}}});
   localparam SOURCE_W = 4;
   localparam SOURCES = DMP_NANGLE + 2;
   localparam [SOURCE_W-1:0] SOURCE_INNER3 = DMP_NANGLE;
@@ -394,8 +391,8 @@ module dbd_dmp_demap #(
   always @(*) begin
     for (p = 0; p < DMP_NPOINT; p = p + 1) begin
       rp = source_rp[point_source[p]];
-      sq_wide = {{(DMP_METRIC_W - SQ_W) {1'b0}}, point_inner[p] ? inner_sq : outer_sq};
-      rp_wide = {{(DMP_METRIC_W - RP_W) {rp[RP_W-1]}}, rp};
+      sq_wide = $signed({{(DMP_METRIC_W - SQ_W) {1'b0}}, point_inner[p] ? inner_sq : outer_sq});
+      rp_wide = $signed({{(DMP_METRIC_W - RP_W) {rp[RP_W-1]}}, rp});
       if (point_negate[p]) begin
         rp_wide = -rp_wide;
       end
@@ -416,10 +413,7 @@ module dbd_dmp_demap #(
   reg signed [DMP_METRIC_W-1:0] set_max[0:1];
   reg signed [DMP_METRIC_W-1:0] pick[0:7];
   reg signed [DMP_METRIC_W-1:0] pair[0:3];
-  // The low bits of the difference are dropped by the fixed shift.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg signed [DMP_METRIC_W-1:0] diff;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [DMP_D_W-1:0] shifted[0:DMP_MAXBITS-1];
   reg signed [DMP_D_W-1:0] shifted_next[0:DMP_MAXBITS-1];
   integer v;
@@ -430,7 +424,7 @@ module dbd_dmp_demap #(
       for (v = 0; v < 2; v = v + 1) begin
         n = 0;
         for (p = 0; p < DMP_NPOINT; p = p + 1) begin
-          if (((p >> b) & 1) == v) begin
+          if (p[b] == v[0]) begin
             pick[n] = metric[p];
             n = n + 1;
           end
@@ -459,7 +453,7 @@ module dbd_dmp_demap #(
         set_max[v] = (half_max[b][v][0] > half_max[b][v][1]) ? half_max[b][v][0] : half_max[b][v][1];
       end
       diff = set_max[0] - set_max[1];
-      shifted_next[b] = diff[DMP_D_W+DMP_DIFF_SHIFT-1:DMP_DIFF_SHIFT];
+      shifted_next[b] = $signed(diff[DMP_D_W+DMP_DIFF_SHIFT-1:DMP_DIFF_SHIFT]);
     end
   end
 
@@ -480,23 +474,20 @@ module dbd_dmp_demap #(
       ) u_scale (
           .clk(clk),
           .a(shifted[g]),
-          .b({1'b0, scale_q[8]}),
+          .b($signed({1'b0, scale_q[8]})),
           .product(scaled[g])
       );
     end
   endgenerate
 
-  // The rounding bits below the LLR step are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg signed [SCALED_W-1:0] rounded;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [SCALED_W-22:0] level;
   reg [DMP_MAXBITS*DBD_LLR_W-1:0] llr_next;
 
   always @(*) begin
     for (b = 0; b < DMP_MAXBITS; b = b + 1) begin
       rounded = scaled[b] + (42'sd1 <<< 20);
-      level   = rounded[SCALED_W-1:21];
+      level   = $signed(rounded[SCALED_W-1:21]);
       if (level > DMP_LLR_MAX) begin
         llr_next[b*DBD_LLR_W+:DBD_LLR_W] = 6'sd31;
       end else if (level < -DMP_LLR_MAX) begin

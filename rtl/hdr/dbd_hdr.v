@@ -54,11 +54,8 @@ module dbd_hdr (
     hdr_cfg_err
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_hdr_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -115,6 +112,7 @@ module dbd_hdr (
 
   localparam ADM_W = 176;
   localparam SUM_W = DBD_LEN_W + 1;
+  localparam [SUM_W-1:0] HDR_SYMS_SUM = DBD_HDR_SYMS;
 
   // BURST CONTEXT
   reg [DBD_VNO_W-1:0] ctx_vno[0:DBD_NCAR-1];
@@ -148,12 +146,12 @@ module dbd_hdr (
   // SOFT BITS
   wire hdr_in = lre_sym_valid && (lre_sym_kind == DBD_KIND_HDR);
   wire [HDR_K_W-1:0] in_k = sym_count[lre_sym_car];
-  wire signed [HDR_SOFT_W-1:0] in_i = {
-    {(HDR_SOFT_W - DBD_SAMP_W) {lre_sym_i[DBD_SAMP_W-1]}}, lre_sym_i
-  };
-  wire signed [HDR_SOFT_W-1:0] in_q = {
-    {(HDR_SOFT_W - DBD_SAMP_W) {lre_sym_q[DBD_SAMP_W-1]}}, lre_sym_q
-  };
+  wire signed [HDR_SOFT_W-1:0] in_i = $signed(
+      {{(HDR_SOFT_W - DBD_SAMP_W) {lre_sym_i[DBD_SAMP_W-1]}}, lre_sym_i}
+  );
+  wire signed [HDR_SOFT_W-1:0] in_q = $signed(
+      {{(HDR_SOFT_W - DBD_SAMP_W) {lre_sym_q[DBD_SAMP_W-1]}}, lre_sym_q}
+  );
   reg signed [HDR_SOFT_W-1:0] soft_bit;
 
   always @(*) begin
@@ -196,7 +194,7 @@ module dbd_hdr (
       .ram_rdata(fht_rd_data),
       .ram_we   (hdr_in),
       .ram_waddr({lre_sym_car, in_k}),
-      .ram_wdata(soft_bit)
+      .ram_wdata($unsigned(soft_bit))
   );
 
   // READY QUEUE
@@ -277,7 +275,20 @@ module dbd_hdr (
   // VALIDATION
   wire [DBD_MODCOD_W-1:0] modcod = fht_bits[DBD_MODCOD_W-1:0];
   wire [DBD_VNO_W-1:0] tag_vno = fht_bits[HDR_BITS_W-1:DBD_MODCOD_W];
-  wire [DBD_MC_W-1:0] mc = table_flat[modcod*DBD_MC_W+:DBD_MC_W];
+  wire [DBD_MC_W-1:0] table_entry[0:HDR_MC_ENTRIES-1];
+  wire [DBD_DIR_W-1:0] dir_entry[0:DBD_NCODE-1];
+  genvar g;
+
+  generate
+    for (g = 0; g < HDR_MC_ENTRIES; g = g + 1) begin : g_table
+      assign table_entry[g] = table_flat[g*DBD_MC_W+:DBD_MC_W];
+    end
+    for (g = 0; g < DBD_NCODE; g = g + 1) begin : g_dir
+      assign dir_entry[g] = ldpc_dir[g*DBD_DIR_W+:DBD_DIR_W];
+    end
+  endgenerate
+
+  wire [DBD_MC_W-1:0] mc = table_entry[modcod];
   wire [1:0] mc_mod = mc[DBD_MC_MOD_LSB+:2];
   wire mc_long = mc[DBD_MC_LONG_BIT];
   wire [DBD_CODE_W-1:0] mc_code = mc[DBD_MC_CODE_LSB+:DBD_CODE_W];
@@ -297,7 +308,7 @@ module dbd_hdr (
     endcase
   end
 
-  wire [SUM_W-1:0] burst_len = {{(SUM_W - DBD_L0_W) {1'b0}}, ctx_l0[fht_car]} + DBD_HDR_SYMS + {1'b0, pay_len};
+  wire [SUM_W-1:0] burst_len = {{(SUM_W - DBD_L0_W) {1'b0}}, ctx_l0[fht_car]} + HDR_SYMS_SUM + {1'b0, pay_len};
   wire dist_error = (fht_dist > {{(HDR_DIST_W - HDR_DMAX_W) {1'b0}}, cfg_hdr_dmax});
   wire vno_ok = (tag_vno == ctx_vno[fht_car]);
   wire entry_ok = mc[DBD_MC_VALID_BIT] && (mc_mod != HDR_MOD_RSVD);
@@ -344,7 +355,7 @@ module dbd_hdr (
     ctx_slot[fht_car],
     modcod,
     mc,
-    ldpc_dir[mc_code*DBD_DIR_W+:DBD_DIR_W],
+    dir_entry[mc_code],
     ctx_timing[fht_car],
     ctx_sfn[fht_car],
     ctx_sftime[fht_car],

@@ -9,10 +9,7 @@ module dbd_hdr_admq (
     head_entry
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_hdr_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENTRY_W = 176;
 

@@ -12,11 +12,8 @@ module dbd_hdr_table (
     table_flat
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_hdr_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -30,11 +27,12 @@ module dbd_hdr_table (
   output wire [HDR_MC_ENTRIES*DBD_MC_W-1:0] table_flat;
 
   localparam ENTRY_AW = 3;
+  localparam [DBD_CFG_AW-1:0] ENTRY_COUNT = HDR_MC_ENTRIES;
 
   reg [DBD_MC_W-1:0] entry[0:HDR_MC_ENTRIES-1];
   integer e;
 
-  wire in_range = (cfg_addr < HDR_MC_ENTRIES);
+  wire in_range = (cfg_addr < ENTRY_COUNT);
   wire [ENTRY_AW-1:0] entry_sel = cfg_addr[ENTRY_AW-1:0];
   wire access = cfg_hdr_valid && !hdr_cfg_ready;
 

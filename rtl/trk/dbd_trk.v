@@ -31,10 +31,8 @@ module dbd_trk (
     trk_bend_esno
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam EV_TAG_W = 2 + DBD_CAR_W + TRK_PRE_E_W + TRK_PRE_N_W + DBD_END_W + TRK_PART_W;
   localparam PILOT_W = TRK_PHASE_W + TRK_PIL_MAG_W + TRK_PIL_E_W;
@@ -51,10 +49,7 @@ module dbd_trk (
   input wire [1:0] lre_sym_tag;
   input wire hdr_res_valid;
   input wire [DBD_CAR_W-1:0] hdr_res_car;
-  // The tracker measures every decided header, so the pass flag is not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire hdr_res_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [31:0] hdr_res_bits;
   input wire [DBD_MC_W-1:0] hdr_res_mc;
   output wire trk_cred_valid;
@@ -143,8 +138,8 @@ module dbd_trk (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(ev_valid),
-      .in_x(ev_x),
-      .in_y(ev_y),
+      .in_x($unsigned(ev_x)),
+      .in_y($unsigned(ev_y)),
       .in_tag({ev_type, ev_car, ev_energy, ev_count, ev_code, ev_partial}),
       .out_valid(blk_valid),
       .out_phase(blk_phase),
@@ -233,11 +228,8 @@ module dbd_trk (
   wire [TRK_SHIFT_W-1:0] rot_shift;
   wire [DBD_SCALE_W-1:0] rot_scale;
   wire [DBD_MC_W-1:0] rot_mc;
-  // Queue fills are read by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [DBD_NCAR*5-1:0] unit_count;
   wire [DBD_NCAR*3-1:0] result_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dbd_trk_rd u_rd (
       .clk(clk),
@@ -303,8 +295,8 @@ module dbd_trk (
       .est_in_valid(est_in_valid),
       .est_in_hdr(est_in_hdr),
       .est_in_car(est_in_car),
-      .est_in_x(est_in_x),
-      .est_in_y(est_in_y),
+      .est_in_x($unsigned(est_in_x)),
+      .est_in_y($unsigned(est_in_y)),
       .est_in_msum(est_in_msum),
       .est_in_psum(est_in_psum),
       .est_in_nsum(est_in_nsum),

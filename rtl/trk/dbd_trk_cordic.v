@@ -14,9 +14,7 @@ module dbd_trk_cordic #(
     out_tag
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_trk_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam STAGES = TRK_CORDIC_ITER + 1;
 
@@ -63,8 +61,12 @@ module dbd_trk_cordic #(
   endfunction
 
   // RIGHT HALF PLANE
-  wire signed [TRK_CORDIC_W-1:0] wide_x = {{(TRK_CORDIC_W - TRK_C_W) {in_x[TRK_C_W-1]}}, in_x};
-  wire signed [TRK_CORDIC_W-1:0] wide_y = {{(TRK_CORDIC_W - TRK_C_W) {in_y[TRK_C_W-1]}}, in_y};
+  wire signed [TRK_CORDIC_W-1:0] wide_x = $signed(
+      {{(TRK_CORDIC_W - TRK_C_W) {in_x[TRK_C_W-1]}}, in_x}
+  );
+  wire signed [TRK_CORDIC_W-1:0] wide_y = $signed(
+      {{(TRK_CORDIC_W - TRK_C_W) {in_y[TRK_C_W-1]}}, in_y}
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,10 +120,7 @@ module dbd_trk_cordic #(
   endgenerate
 
   // RESULT
-  // The magnitude never reaches the guard bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TRK_CORDIC_W-1:0] final_x = x_q[STAGES-1];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRK_CORDIC_W-1:0] final_x = $unsigned(x_q[STAGES-1]);
 
   assign out_valid = valid_q[STAGES-1];
   assign out_phase = z_q[STAGES-1];

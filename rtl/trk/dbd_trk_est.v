@@ -28,10 +28,8 @@ module dbd_trk_est (
     est_out_code
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam TAG_W = 1 + DBD_CAR_W + TRK_MSUM_W + TRK_PSUM_W + TRK_NSUM_W + DBD_MC_W + DBD_END_W + 1;
   localparam FIELD_W = TAG_W + TRK_PHASE_W;
@@ -145,7 +143,7 @@ module dbd_trk_est (
       .B_W(17)
   ) u_mc (
       .clk(clk),
-      .a({1'b0, msum_q[1]}),
+      .a($signed({1'b0, msum_q[1]})),
       .b(17'sd39797),
       .product(mc_product)
   );
@@ -157,21 +155,18 @@ module dbd_trk_est (
       .B_W(TRK_NSUM_W + 1)
   ) u_np (
       .clk(clk),
-      .a({1'b0, f1_psum}),
-      .b({1'b0, f1_nsum}),
+      .a($signed({1'b0, f1_psum})),
+      .b($signed({1'b0, f1_nsum})),
       .product(np_product)
   );
 
   reg [TRK_MC_W-1:0] mc4;
   reg [NP_W-1:0] np4;
-  // Only the rounded quotient bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MC_PROD_W-1:0] mc_rounded = mc_product + 45'd32768;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MC_PROD_W-1:0] mc_rounded = $unsigned(mc_product) + 45'd32768;
 
   always @(posedge clk) begin
     mc4 <= mc_rounded[TRK_MC_W+15:16];
-    np4 <= np_product;
+    np4 <= $unsigned(np_product);
   end
 
   // SQUARE AND LOGS
@@ -182,8 +177,8 @@ module dbd_trk_est (
       .B_W(TRK_MC_W + 1)
   ) u_square (
       .clk(clk),
-      .a({1'b0, mc4}),
-      .b({1'b0, mc4}),
+      .a($signed({1'b0, mc4})),
+      .b($signed({1'b0, mc4})),
       .product(square)
   );
 
@@ -215,7 +210,7 @@ module dbd_trk_est (
     np6 <= np5;
   end
 
-  wire signed [TRK_D_W-1:0] energy_term = {{(TRK_D_W - NP_W - 9) {1'b0}}, np6, 9'd0};
+  wire signed [TRK_D_W-1:0] energy_term = $signed({{(TRK_D_W - NP_W - 9) {1'b0}}, np6, 9'd0});
   wire signed [TRK_D_W-1:0] d_raw = energy_term - square;
   reg [TRK_D_W-2:0] d7;
   reg [TRK_LG_W-1:0] lg_m7;
@@ -248,14 +243,11 @@ module dbd_trk_est (
   end
 
   // LOG RATIOS
-  wire signed [TRK_LR_W-1:0] lg_m_s = {{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_m9};
-  wire signed [TRK_LR_W-1:0] lg_n_s = {{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_n9};
-  wire signed [TRK_LR_W-1:0] lg_d_s = {{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_d};
+  wire signed [TRK_LR_W-1:0] lg_m_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_m9});
+  wire signed [TRK_LR_W-1:0] lg_n_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_n9});
+  wire signed [TRK_LR_W-1:0] lg_d_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_d});
   reg signed  [TRK_LR_W-1:0] ratio10;
-  // The table index drops the four lowest bits.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [TRK_LR_W-1:0] gain_log10;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     ratio10 <= (lg_m_s <<< 1) - lg_d_s;
@@ -275,17 +267,14 @@ module dbd_trk_est (
       .product(esno_product)
   );
 
-  // Only the rounded quotient bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [ESNO_PROD_W-1:0] esno_rounded = esno_product + 36'sd32768;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [ESNO_PROD_W-17:0] esno_db = esno_rounded[ESNO_PROD_W-1:16];
+  wire signed [ESNO_PROD_W-17:0] esno_db = $signed(esno_rounded[ESNO_PROD_W-1:16]);
 
   // SCALE AND GAIN FROM THE EXPONENT TABLE
   wire signed [TRK_LR_W-1:0] scale_log = ratio10 + TRK_SCALE_OFS;
-  wire signed [TRK_LR_W-13:0] scale_exp = scale_log[TRK_LR_W-1:12];
+  wire signed [TRK_LR_W-13:0] scale_exp = $signed(scale_log[TRK_LR_W-1:12]);
   wire [15:0] scale_mant;
-  wire signed [TRK_LR_W-13:0] gain_exp = gain_log10[TRK_LR_W-1:12];
+  wire signed [TRK_LR_W-13:0] gain_exp = $signed(gain_log10[TRK_LR_W-1:12]);
   wire [15:0] gain_mant;
 
   dbd_trk_ex_rom u_ex_scale (
@@ -298,11 +287,8 @@ module dbd_trk_est (
       .value(gain_mant)
   );
 
-  // The scale keeps bits 30:15.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [30:0] scale_wide = {15'd0, scale_mant} << scale_exp[3:0];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [TRK_LR_W-12:0] gain_exp_wide = {gain_exp[TRK_LR_W-13], gain_exp};
+  wire signed [TRK_LR_W-12:0] gain_exp_wide = $signed({gain_exp[TRK_LR_W-13], gain_exp});
   wire signed [TRK_LR_W-12:0] shift_raw = 9'sd15 - gain_exp_wide;
 
   reg [DBD_SCALE_W-1:0] scale11;

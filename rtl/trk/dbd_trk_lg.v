@@ -7,9 +7,7 @@ module dbd_trk_lg #(
     out_lg
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_trk_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam EXP_W = 6;
 
@@ -40,10 +38,7 @@ module dbd_trk_lg #(
 
   // MANTISSA AND TABLE
   wire [IN_W+6:0] wide = {value_q, 7'd0};
-  // Only the seven bits below the leading one index the table.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [IN_W+6:0] aligned = wide >> lead_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [6:0] fraction = aligned[6:0];
   wire [11:0] table_value;
 

@@ -25,10 +25,8 @@ module dbd_trk_rot (
     trk_seg_scale
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DEPTH = 10;
   localparam PROD_W = 2 * DBD_SAMP_W;
@@ -95,8 +93,8 @@ module dbd_trk_rot (
   reg signed [DBD_SAMP_W-1:0] sym_q[1:5];
 
   always @(posedge clk) begin
-    sym_i[1] <= rot_i;
-    sym_q[1] <= rot_q;
+    sym_i[1] <= $signed(rot_i);
+    sym_q[1] <= $signed(rot_q);
     for (s = 2; s <= 5; s = s + 1) begin
       sym_i[s] <= sym_i[s-1];
       sym_q[s] <= sym_q[s-1];
@@ -123,18 +121,15 @@ module dbd_trk_rot (
     end
   end
 
-  // The phase step keeps bits 31:16, modulo one cycle.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [TRK_PHASE_W+16:0] step_product;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dbd_mult #(
       .A_W(TRK_PHASE_W),
       .B_W(17)
   ) u_step (
       .clk(clk),
-      .a(seg_delta),
-      .b({1'b0, weight_q}),
+      .a($signed(seg_delta)),
+      .b($signed({1'b0, weight_q})),
       .product(step_product)
   );
 
@@ -145,10 +140,7 @@ module dbd_trk_rot (
   end
 
   // SINE AND COSINE
-  // The table takes the ten top bits of the phase.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_PHASE_W-1:0] phase_rounded = phase4 + 16'd32;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] quadrant = phase_rounded[15:14];
   wire [7:0] offset = phase_rounded[13:6];
   wire [8:0] mirror = 9'd256 - {1'b0, offset};
@@ -165,8 +157,8 @@ module dbd_trk_rot (
       .value(sine_mirror)
   );
 
-  wire signed [TRK_TRIG_W-1:0] direct = {1'b0, sine_direct};
-  wire signed [TRK_TRIG_W-1:0] mirrored = {1'b0, sine_mirror};
+  wire signed [TRK_TRIG_W-1:0] direct = $signed({1'b0, sine_direct});
+  wire signed [TRK_TRIG_W-1:0] mirrored = $signed({1'b0, sine_mirror});
   reg signed  [TRK_TRIG_W-1:0] cosine5;
   reg signed  [TRK_TRIG_W-1:0] sine5;
 
@@ -237,20 +229,14 @@ module dbd_trk_rot (
       .product(i_sin)
   );
 
-  // Only the rounded quotient bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PROD_W:0] sum_i = i_cos + q_sin + 33'sd8192;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Only the rounded quotient bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PROD_W:0] sum_q = q_cos - i_sin + 33'sd8192;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [TRK_DEROT_W-1:0] derot_i;
   reg signed [TRK_DEROT_W-1:0] derot_q;
 
   always @(posedge clk) begin
-    derot_i <= sum_i[TRK_DEROT_W+13:14];
-    derot_q <= sum_q[TRK_DEROT_W+13:14];
+    derot_i <= $signed(sum_i[TRK_DEROT_W+13:14]);
+    derot_q <= $signed(sum_q[TRK_DEROT_W+13:14]);
   end
 
   // GAIN TO UNIT AMPLITUDE
@@ -274,7 +260,7 @@ module dbd_trk_rot (
   ) u_gain_i (
       .clk(clk),
       .a(derot_i),
-      .b({1'b0, gain_now}),
+      .b($signed({1'b0, gain_now})),
       .product(gained_i)
   );
 
@@ -284,7 +270,7 @@ module dbd_trk_rot (
   ) u_gain_q (
       .clk(clk),
       .a(derot_q),
-      .b({1'b0, gain_now}),
+      .b($signed({1'b0, gain_now})),
       .product(gained_q)
   );
 
@@ -296,11 +282,8 @@ module dbd_trk_rot (
   wire [TRK_SHIFT_W-1:0] pre_shift = seg_shift - 1'b1;
   wire signed [GAIN_PROD_W-1:0] trunc_i = gained_i >>> pre_shift;
   wire signed [GAIN_PROD_W-1:0] trunc_q = gained_q >>> pre_shift;
-  // Bit 0 of the rounded value is the dropped half.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [DBD_SAMP_W:0] bumped_i = trunc_i[DBD_SAMP_W:0] + 1'b1;
   wire [DBD_SAMP_W:0] bumped_q = trunc_q[DBD_SAMP_W:0] + 1'b1;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function [DBD_SAMP_W-1:0] saturate;
     input signed [GAIN_PROD_W-1:0] truncated;
