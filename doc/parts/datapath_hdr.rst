@@ -2,7 +2,7 @@ Header decoder (dbd_hdr)
 ------------------------
 
 ``dbd_hdr`` decodes the 32-symbol header of every burst, checks it against the burst's slot and asks ``dbd_sch`` to admit the bursts that pass.
-One decoder is shared by the 8 carriers. It takes 75 clocks per header, and headers that complete together wait in a queue of carriers.
+One decoder is shared by the 8 carriers. It takes 76 clocks per header, and headers that complete together wait in a queue of carriers.
 
 Ports
 ~~~~~
@@ -211,7 +211,7 @@ Fields are hexadecimal without prefix and separated by one space, signed fields 
      - from now on ``sch_adm_ready`` rises n clocks after ``hdr_adm_valid`` (0 for the same clock)
 
 Each line takes at least one clock.
-A header is decided up to 8 x 75 clocks after its last symbol, when the decoder has served the headers queued ahead of it, and it uses ``cfg_hdr_dmax`` and the table of that moment. A vector file therefore puts a ``W`` line of at least 600 clocks before an ``M`` or ``T`` line that would change the outcome of a pending header.
+A header is decided up to 8 x 76 clocks after its last symbol, when the decoder has served the headers queued ahead of it, and it uses ``cfg_hdr_dmax`` and the table of that moment. A vector file therefore puts a ``W`` line of at least 610 clocks before an ``M`` or ``T`` line that would change the outcome of a pending header.
 
 The expected files hold one line per output transaction, in the order the unit produces them:
 

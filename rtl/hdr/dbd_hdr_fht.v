@@ -15,11 +15,8 @@ module dbd_hdr_fht (
     done_dist
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_hdr_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -41,6 +38,7 @@ module dbd_hdr_fht (
   localparam ST_SEARCH = 3'd3;
   localparam ST_ENCODE = 3'd4;
   localparam ST_COUNT = 3'd5;
+  localparam ST_SUM = 3'd6;
 
   localparam HALF = DBD_HDR_SYMS / 2;
   localparam STAGES = 5;
@@ -62,9 +60,9 @@ module dbd_hdr_fht (
   reg [DBD_HDR_SYMS-1:0] hard;
   integer n;
 
-  wire signed [HDR_W_W-1:0] load_value = {
-    {(HDR_W_W - HDR_SOFT_W) {rd_data[HDR_SOFT_W-1]}}, rd_data
-  };
+  wire signed [HDR_W_W-1:0] load_value = $signed(
+      {{(HDR_W_W - HDR_SOFT_W) {rd_data[HDR_SOFT_W-1]}}, rd_data}
+  );
 
   // The same butterfly wiring is used for all five stages and leaves W(u) in natural order.
   always @(posedge clk) begin
@@ -88,14 +86,13 @@ module dbd_hdr_fht (
 
   // LARGEST MAGNITUDE
   wire signed [HDR_W_W-1:0] head = coef[0];
-  wire [HDR_W_W-1:0] head_mag = head[HDR_W_W-1] ? -head : head;
+  wire [HDR_W_W-1:0] head_mag = $unsigned(head[HDR_W_W-1] ? -head : head);
   reg [HDR_W_W-1:0] best_mag;
   reg [HDR_K_W-1:0] best_index;
   reg best_negative;
 
   // RE-ENCODE
   reg [DBD_HDR_SYMS-1:0] code;
-  reg [HDR_DIST_W-1:0] distance;
   integer k;
 
   always @(*) begin
@@ -104,12 +101,20 @@ module dbd_hdr_fht (
     end
   end
 
+  // DISTANCE
+  // The disagreements are counted in two halves, and the halves are added one clock later.
   reg [DBD_HDR_SYMS-1:0] disagree;
+  reg [  HDR_DIST_W-2:0] count_low;
+  reg [  HDR_DIST_W-2:0] count_high;
+  reg [  HDR_DIST_W-2:0] count_low_q;
+  reg [  HDR_DIST_W-2:0] count_high_q;
 
   always @(*) begin
-    distance = {HDR_DIST_W{1'b0}};
-    for (k = 0; k < DBD_HDR_SYMS; k = k + 1) begin
-      distance = distance + {{(HDR_DIST_W - 1) {1'b0}}, disagree[k]};
+    count_low  = {(HDR_DIST_W - 1) {1'b0}};
+    count_high = {(HDR_DIST_W - 1) {1'b0}};
+    for (k = 0; k < HALF; k = k + 1) begin
+      count_low  = count_low + {{(HDR_DIST_W - 2) {1'b0}}, disagree[k]};
+      count_high = count_high + {{(HDR_DIST_W - 2) {1'b0}}, disagree[k+HALF]};
     end
   end
 
@@ -160,6 +165,9 @@ module dbd_hdr_fht (
           state <= ST_COUNT;
         end
         ST_COUNT: begin
+          state <= ST_SUM;
+        end
+        ST_SUM: begin
           state <= ST_IDLE;
           done  <= 1'b1;
         end
@@ -180,10 +188,14 @@ module dbd_hdr_fht (
       disagree <= code ^ hard;
     end
     if (state == ST_COUNT) begin
+      count_low_q  <= count_low;
+      count_high_q <= count_high;
+    end
+    if (state == ST_SUM) begin
       done_car  <= car;
       done_bits <= {best_negative, best_index};
       done_code <= code;
-      done_dist <= distance;
+      done_dist <= {1'b0, count_low_q} + {1'b0, count_high_q};
     end
   end
 

@@ -56,15 +56,25 @@ module dbd_trk_rd (
     result_count
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam PILOT_W = TRK_PHASE_W + TRK_PIL_MAG_W + TRK_PIL_E_W;
   localparam RESULT_W = 32 + DBD_MC_W + TRK_MAG_W + TRK_PRE_E_W + TRK_PRE_N_W;
   localparam STEP_W = 7;
   localparam HDR_E_W = 29;
+  localparam [STEP_W-1:0] STEP_SEG_LAST = DBD_SEG_SYMS;
+  localparam [TRK_PTR_W-1:0] PTR_LAST = TRK_REGION - 1;
+  localparam [TRK_NSUM_W-1:0] NSUM_PILOT = DBD_PILOT_SYMS;
+  localparam [TRK_NSUM_W-1:0] NSUM_HDR = DBD_HDR_SYMS;
+  localparam C_LO_W = (TRK_C_W + 1) / 2;
+  localparam C_HI_W = TRK_C_W - C_LO_W;
+  localparam HE_LO_W = HDR_E_W / 2;
+  localparam HE_HI_W = HDR_E_W - HE_LO_W;
+  localparam MSUM_LO_W = TRK_MSUM_W / 2;
+  localparam MSUM_HI_W = TRK_MSUM_W - MSUM_LO_W;
+  localparam PSUM_LO_W = TRK_PSUM_W / 2;
+  localparam PSUM_HI_W = TRK_PSUM_W - PSUM_LO_W;
 
   input wire clk;
   input wire rst_n;
@@ -144,8 +154,10 @@ module dbd_trk_rd (
   reg [TRK_SHIFT_W-1:0] gain_shift[0:DBD_NCAR-1];
   reg [DBD_SCALE_W-1:0] scale[0:DBD_NCAR-1];
   reg [DBD_MC_W-1:0] burst_mc[0:DBD_NCAR-1];
-  reg [TRK_MSUM_W-1:0] msum[0:DBD_NCAR-1];
-  reg [TRK_PSUM_W-1:0] psum[0:DBD_NCAR-1];
+  reg [MSUM_LO_W-1:0] msum_lo[0:DBD_NCAR-1];
+  reg [MSUM_HI_W-1:0] msum_hi[0:DBD_NCAR-1];
+  reg [PSUM_LO_W-1:0] psum_lo[0:DBD_NCAR-1];
+  reg [PSUM_HI_W-1:0] psum_hi[0:DBD_NCAR-1];
   reg [TRK_NSUM_W-1:0] nsum[0:DBD_NCAR-1];
   reg [TRK_PTR_W-1:0] rptr[0:DBD_NCAR-1];
 
@@ -173,7 +185,7 @@ module dbd_trk_rd (
 
   always @(*) begin
     for (c = 0; c < DBD_NCAR; c = c + 1) begin
-      head[c]  = unit_mem[c*TRK_UQ_DEPTH+{28'd0, unit_rptr[c]}];
+      head[c]  = unit_mem[{c[DBD_CAR_W-1:0], unit_rptr[c]}];
       ready[c] = 1'b0;
       if (unit_fill[c] != 0) begin
         case (head[c][1:0])
@@ -215,7 +227,7 @@ module dbd_trk_rd (
 
   // ENTRY STEPS
   wire reading = busy && ((job_type == TRK_UNIT_HDR) ||
-      ((job_type == TRK_UNIT_SEG) && (job_step <= DBD_SEG_SYMS)));
+      ((job_type == TRK_UNIT_SEG) && (job_step <= STEP_SEG_LAST)));
   wire [TRK_PTR_W-1:0] cur_rptr = rptr[job_car];
   wire [TRK_STORE_AW-1:0] region_base = {1'b0, job_car, 7'd0} + {5'd0, job_car, 3'd0};
 
@@ -346,7 +358,7 @@ module dbd_trk_rd (
         end
       end
       if (busy) begin
-        rptr[job_car] <= (cur_rptr == TRK_REGION - 1) ? {TRK_PTR_W{1'b0}} : cur_rptr + 1'b1;
+        rptr[job_car] <= (cur_rptr == PTR_LAST) ? {TRK_PTR_W{1'b0}} : cur_rptr + 1'b1;
       end
     end
   end
@@ -422,6 +434,38 @@ module dbd_trk_rd (
     end
   end
 
+  // Burst totals add their low halves at the segment setup and their high halves, with the
+  // registered carry, one clock later.
+  wire [TRK_MSUM_W-1:0] pilot_mag_wide = {{(TRK_MSUM_W - TRK_PIL_MAG_W) {1'b0}}, pilot_mag};
+  wire [TRK_PSUM_W-1:0] pilot_energy_wide = {{(TRK_PSUM_W - TRK_PIL_E_W) {1'b0}}, pilot_energy};
+  wire [MSUM_LO_W:0] msum_lo_next = {1'b0, msum_lo[job_car]} +
+      {1'b0, pilot_mag_wide[MSUM_LO_W-1:0]};
+  wire [PSUM_LO_W:0] psum_lo_next = {1'b0, psum_lo[job_car]} +
+      {1'b0, pilot_energy_wide[PSUM_LO_W-1:0]};
+  wire load_job_car = est_out_valid && est_out_hdr && (est_out_car == job_car);
+  reg total_high;
+  reg [DBD_CAR_W-1:0] total_car;
+  reg msum_carry;
+  reg psum_carry;
+  reg [MSUM_HI_W-1:0] msum_term;
+  reg [PSUM_HI_W-1:0] psum_term;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_high <= 1'b0;
+    end else begin
+      total_high <= segment_setup && !load_job_car;
+    end
+  end
+
+  always @(posedge clk) begin
+    total_car  <= job_car;
+    msum_carry <= msum_lo_next[MSUM_LO_W];
+    psum_carry <= psum_lo_next[PSUM_LO_W];
+    msum_term  <= pilot_mag_wide[TRK_MSUM_W-1:MSUM_LO_W];
+    psum_term  <= pilot_energy_wide[TRK_PSUM_W-1:PSUM_LO_W];
+  end
+
   always @(posedge clk) begin
     for (c = 0; c < DBD_NCAR; c = c + 1) begin
       if (est_out_valid && est_out_hdr && (est_out_car == c[DBD_CAR_W-1:0])) begin
@@ -430,14 +474,19 @@ module dbd_trk_rd (
         gain_shift[c] <= est_out_shift;
         scale[c] <= est_out_scale;
         burst_mc[c] <= est_out_mc;
-        msum[c] <= est_out_msum;
-        psum[c] <= est_out_psum;
+        {msum_hi[c], msum_lo[c]} <= est_out_msum;
+        {psum_hi[c], psum_lo[c]} <= est_out_psum;
         nsum[c] <= est_out_nsum;
       end else if (segment_setup && (job_car == c[DBD_CAR_W-1:0])) begin
-        anchor[c] <= pilot_phase;
-        msum[c]   <= msum[c] + {{(TRK_MSUM_W - TRK_PIL_MAG_W) {1'b0}}, pilot_mag};
-        psum[c]   <= psum[c] + {{(TRK_PSUM_W - TRK_PIL_E_W) {1'b0}}, pilot_energy};
-        nsum[c]   <= nsum[c] + DBD_PILOT_SYMS;
+        anchor[c]  <= pilot_phase;
+        msum_lo[c] <= msum_lo_next[MSUM_LO_W-1:0];
+        psum_lo[c] <= psum_lo_next[PSUM_LO_W-1:0];
+        nsum[c]    <= nsum[c] + NSUM_PILOT;
+      end
+      if (total_high && (total_car == c[DBD_CAR_W-1:0]) &&
+          !(est_out_valid && est_out_hdr && (est_out_car == c[DBD_CAR_W-1:0]))) begin
+        msum_hi[c] <= msum_hi[c] + msum_term + {{(MSUM_HI_W - 1) {1'b0}}, msum_carry};
+        psum_hi[c] <= psum_hi[c] + psum_term + {{(PSUM_HI_W - 1) {1'b0}}, psum_carry};
       end
     end
   end
@@ -481,7 +530,7 @@ module dbd_trk_rd (
     rot_car <= job_car;
     rot_index <= job_step[5:0] - 1'b1;
     rot_first <= (job_step == 1);
-    rot_last <= (job_step == DBD_SEG_SYMS);
+    rot_last <= (job_step == STEP_SEG_LAST);
   end
 
   assign rot_i = store_rdata[DBD_SAMP_W-1:0];
@@ -514,12 +563,12 @@ module dbd_trk_rd (
     h0_word  <= store_rdata;
   end
 
-  wire signed [TRK_Z_W-1:0] hdr_i = {
-    {(TRK_Z_W - DBD_SAMP_W) {h0_word[DBD_SAMP_W-1]}}, h0_word[DBD_SAMP_W-1:0]
-  };
-  wire signed [TRK_Z_W-1:0] hdr_q = {
-    {(TRK_Z_W - DBD_SAMP_W) {h0_word[TRK_STORE_W-1]}}, h0_word[TRK_STORE_W-1:DBD_SAMP_W]
-  };
+  wire signed [TRK_Z_W-1:0] hdr_i = $signed(
+      {{(TRK_Z_W - DBD_SAMP_W) {h0_word[DBD_SAMP_W-1]}}, h0_word[DBD_SAMP_W-1:0]}
+  );
+  wire signed [TRK_Z_W-1:0] hdr_q = $signed(
+      {{(TRK_Z_W - DBD_SAMP_W) {h0_word[TRK_STORE_W-1]}}, h0_word[TRK_STORE_W-1:DBD_SAMP_W]}
+  );
   wire signed [TRK_Z_W-1:0] a_i = h0_neg_a ? -hdr_i : hdr_i;
   wire signed [TRK_Z_W-1:0] a_q = h0_neg_a ? -hdr_q : hdr_q;
   wire signed [TRK_Z_W-1:0] b_i = h0_neg_b ? -hdr_i : hdr_i;
@@ -561,8 +610,8 @@ module dbd_trk_rd (
       .B_W(DBD_SAMP_W)
   ) u_square_i (
       .clk(clk),
-      .a(h0_word[DBD_SAMP_W-1:0]),
-      .b(h0_word[DBD_SAMP_W-1:0]),
+      .a($signed(h0_word[DBD_SAMP_W-1:0])),
+      .b($signed(h0_word[DBD_SAMP_W-1:0])),
       .product(square_i)
   );
 
@@ -571,45 +620,98 @@ module dbd_trk_rd (
       .B_W(DBD_SAMP_W)
   ) u_square_q (
       .clk(clk),
-      .a(h0_word[TRK_STORE_W-1:DBD_SAMP_W]),
-      .b(h0_word[TRK_STORE_W-1:DBD_SAMP_W]),
+      .a($signed(h0_word[TRK_STORE_W-1:DBD_SAMP_W])),
+      .b($signed(h0_word[TRK_STORE_W-1:DBD_SAMP_W])),
       .product(square_q)
   );
 
-  // The sum keeps bits 31:8, the top bit is never set.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*DBD_SAMP_W:0] square_sum = {1'b0, square_i} + {1'b0, square_q};
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [TRK_E1_W-1:0] hdr_term_e = square_sum[TRK_E1_W+7:8];
 
-  reg signed [TRK_C_W-1:0] hdr_x;
-  reg signed [TRK_C_W-1:0] hdr_y;
-  reg [HDR_E_W-1:0] hdr_e;
+  // Header sums add their low halves in stage h2 and their high halves, with the registered
+  // carry, in stage h3. Sums are kept as bit patterns.
+  wire [TRK_C_W-1:0] hdr_term_x = {{(TRK_C_W - TRK_Z_W) {h2_zi[TRK_Z_W-1]}}, h2_zi};
+  wire [TRK_C_W-1:0] hdr_term_y = {{(TRK_C_W - TRK_Z_W) {h2_zq[TRK_Z_W-1]}}, h2_zq};
+  wire [HDR_E_W-1:0] hdr_term_e_wide = {{(HDR_E_W - TRK_E1_W) {1'b0}}, hdr_term_e};
+  reg [C_LO_W-1:0] hdr_x_lo;
+  reg [C_LO_W-1:0] hdr_y_lo;
+  reg [HE_LO_W-1:0] hdr_e_lo;
 
-  wire signed [TRK_C_W-1:0] hdr_x_next = (h2_first ? {TRK_C_W{1'b0}} : hdr_x) +
-      {{(TRK_C_W - TRK_Z_W) {h2_zi[TRK_Z_W-1]}}, h2_zi};
-  wire signed [TRK_C_W-1:0] hdr_y_next = (h2_first ? {TRK_C_W{1'b0}} : hdr_y) +
-      {{(TRK_C_W - TRK_Z_W) {h2_zq[TRK_Z_W-1]}}, h2_zq};
-  wire [HDR_E_W-1:0] hdr_e_next = (h2_first ? {HDR_E_W{1'b0}} : hdr_e) +
-      {{(HDR_E_W - TRK_E1_W) {1'b0}}, hdr_term_e};
+  wire [C_LO_W:0] hdr_x_lo_next = {1'b0, h2_first ? {C_LO_W{1'b0}} : hdr_x_lo} +
+      {1'b0, hdr_term_x[C_LO_W-1:0]};
+  wire [C_LO_W:0] hdr_y_lo_next = {1'b0, h2_first ? {C_LO_W{1'b0}} : hdr_y_lo} +
+      {1'b0, hdr_term_y[C_LO_W-1:0]};
+  wire [HE_LO_W:0] hdr_e_lo_next = {1'b0, h2_first ? {HE_LO_W{1'b0}} : hdr_e_lo} +
+      {1'b0, hdr_term_e_wide[HE_LO_W-1:0]};
 
   always @(posedge clk) begin
     if (h2_valid) begin
-      hdr_x <= hdr_x_next;
-      hdr_y <= hdr_y_next;
-      hdr_e <= hdr_e_next;
+      hdr_x_lo <= hdr_x_lo_next[C_LO_W-1:0];
+      hdr_y_lo <= hdr_y_lo_next[C_LO_W-1:0];
+      hdr_e_lo <= hdr_e_lo_next[HE_LO_W-1:0];
     end
   end
 
+  reg h3_valid;
+  reg h3_first;
+  reg [C_LO_W-1:0] h3_x_lo;
+  reg [C_LO_W-1:0] h3_y_lo;
+  reg [HE_LO_W-1:0] h3_e_lo;
+  reg h3_x_carry;
+  reg h3_y_carry;
+  reg h3_e_carry;
+  reg [C_HI_W-1:0] h3_x_term;
+  reg [C_HI_W-1:0] h3_y_term;
+  reg [HE_HI_W-1:0] h3_e_term;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h3_valid <= 1'b0;
+    end else begin
+      h3_valid <= h2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    h3_first <= h2_first;
+    {h3_x_carry, h3_x_lo} <= hdr_x_lo_next;
+    {h3_y_carry, h3_y_lo} <= hdr_y_lo_next;
+    {h3_e_carry, h3_e_lo} <= hdr_e_lo_next;
+    h3_x_term <= hdr_term_x[TRK_C_W-1:C_LO_W];
+    h3_y_term <= hdr_term_y[TRK_C_W-1:C_LO_W];
+    h3_e_term <= hdr_term_e_wide[HDR_E_W-1:HE_LO_W];
+  end
+
+  reg [C_HI_W-1:0] hdr_x_hi;
+  reg [C_HI_W-1:0] hdr_y_hi;
+  reg [HE_HI_W-1:0] hdr_e_hi;
+
+  wire [C_HI_W-1:0] hdr_x_hi_next = (h3_first ? {C_HI_W{1'b0}} : hdr_x_hi) + h3_x_term +
+      {{(C_HI_W - 1) {1'b0}}, h3_x_carry};
+  wire [C_HI_W-1:0] hdr_y_hi_next = (h3_first ? {C_HI_W{1'b0}} : hdr_y_hi) + h3_y_term +
+      {{(C_HI_W - 1) {1'b0}}, h3_y_carry};
+  wire [HE_HI_W-1:0] hdr_e_hi_next = (h3_first ? {HE_HI_W{1'b0}} : hdr_e_hi) + h3_e_term +
+      {{(HE_HI_W - 1) {1'b0}}, h3_e_carry};
+
+  always @(posedge clk) begin
+    if (h3_valid) begin
+      hdr_x_hi <= hdr_x_hi_next;
+      hdr_y_hi <= hdr_y_hi_next;
+      hdr_e_hi <= hdr_e_hi_next;
+    end
+  end
+
+  wire [HDR_E_W-1:0] hdr_e_total = {hdr_e_hi_next, h3_e_lo};
+
   // ESTIMATE REQUESTS
-  // A job's request leaves four clocks after its last step, when the header sum is complete.
+  // A job's request leaves five clocks after its last step, when the header sum is complete.
   // The header fields are kept from that last step, because a following HDR job loads its own
   // one clock later.
-  reg [3:0] finish_q;
-  reg [1:0] finish_type[0:3];
-  reg [DBD_CAR_W-1:0] finish_car[0:3];
-  reg [DBD_END_W-1:0] finish_code[0:3];
-  reg finish_none[0:3];
+  reg [4:0] finish_q;
+  reg [1:0] finish_type[0:4];
+  reg [DBD_CAR_W-1:0] finish_car[0:4];
+  reg [DBD_END_W-1:0] finish_code[0:4];
+  reg finish_none[0:4];
   reg [DBD_MC_W-1:0] finish_mc;
   reg [TRK_MAG_W-1:0] finish_pre_mag;
   reg [TRK_PRE_E_W-1:0] finish_pre_energy;
@@ -617,9 +719,9 @@ module dbd_trk_rd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      finish_q <= 4'd0;
+      finish_q <= 5'd0;
     end else begin
-      finish_q <= {finish_q[2:0], job_done && (job_type != TRK_UNIT_SEG)};
+      finish_q <= {finish_q[3:0], job_done && (job_type != TRK_UNIT_SEG)};
     end
   end
 
@@ -628,7 +730,7 @@ module dbd_trk_rd (
     finish_car[0]  <= job_car;
     finish_code[0] <= job_code;
     finish_none[0] <= job_none;
-    for (c = 1; c < 4; c = c + 1) begin
+    for (c = 1; c < 5; c = c + 1) begin
       finish_type[c] <= finish_type[c-1];
       finish_car[c]  <= finish_car[c-1];
       finish_code[c] <= finish_code[c-1];
@@ -642,35 +744,35 @@ module dbd_trk_rd (
     end
   end
 
-  wire finish_hdr = (finish_type[3] == TRK_UNIT_HDR);
-  wire [DBD_CAR_W-1:0] finish_at = finish_car[3];
+  wire finish_hdr = (finish_type[4] == TRK_UNIT_HDR);
+  wire [DBD_CAR_W-1:0] finish_at = finish_car[4];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       est_in_valid <= 1'b0;
     end else begin
-      est_in_valid <= finish_q[3];
+      est_in_valid <= finish_q[4];
     end
   end
 
   always @(posedge clk) begin
     est_in_hdr  <= finish_hdr;
     est_in_car  <= finish_at;
-    est_in_code <= finish_code[3];
-    est_in_none <= finish_none[3] && !finish_hdr;
+    est_in_code <= finish_code[4];
+    est_in_none <= finish_none[4] && !finish_hdr;
     est_in_mc   <= finish_mc;
     if (finish_hdr) begin
-      est_in_x <= hdr_x_next;
-      est_in_y <= hdr_y_next;
+      est_in_x <= $signed({hdr_x_hi_next, h3_x_lo});
+      est_in_y <= $signed({hdr_y_hi_next, h3_y_lo});
       est_in_msum <= {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, finish_pre_mag};
       est_in_psum <= {{(TRK_PSUM_W - TRK_PRE_E_W) {1'b0}}, finish_pre_energy} +
-          {{(TRK_PSUM_W - HDR_E_W) {1'b0}}, hdr_e_next};
-      est_in_nsum <= {{(TRK_NSUM_W - TRK_PRE_N_W) {1'b0}}, finish_pre_count} + DBD_HDR_SYMS;
+          {{(TRK_PSUM_W - HDR_E_W) {1'b0}}, hdr_e_total};
+      est_in_nsum <= {{(TRK_NSUM_W - TRK_PRE_N_W) {1'b0}}, finish_pre_count} + NSUM_HDR;
     end else begin
       est_in_x <= {TRK_C_W{1'b0}};
       est_in_y <= {TRK_C_W{1'b0}};
-      est_in_msum <= msum[finish_at];
-      est_in_psum <= psum[finish_at];
+      est_in_msum <= {msum_hi[finish_at], msum_lo[finish_at]};
+      est_in_psum <= {psum_hi[finish_at], psum_lo[finish_at]};
       est_in_nsum <= nsum[finish_at];
     end
   end

@@ -23,10 +23,12 @@ module dbd_trk_wr (
     ev_partial
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [TRK_HCNT_W-1:0] HDR_COUNT_FULL = DBD_HDR_SYMS;
+  localparam [TRK_HCNT_W-1:0] HDR_COUNT_LAST = DBD_HDR_SYMS - 1;
+  localparam [TRK_PTR_W-1:0] PTR_LAST = TRK_REGION - 1;
 
   input wire clk;
   input wire rst_n;
@@ -71,8 +73,8 @@ module dbd_trk_wr (
     in_car  <= lre_sym_car;
     in_kind <= lre_sym_kind;
     in_last <= lre_sym_last;
-    in_i    <= lre_sym_i;
-    in_q    <= lre_sym_q;
+    in_i    <= $signed(lre_sym_i);
+    in_q    <= $signed(lre_sym_q);
     in_tag  <= lre_sym_tag;
   end
 
@@ -90,7 +92,7 @@ module dbd_trk_wr (
   wire [TRK_PTR_W-1:0] cur_wptr = wptr[in_car];
   wire [TRK_HCNT_W-1:0] cur_hdr = hdr_count[in_car];
   wire [TRK_POS_W-1:0] cur_pos = pay_pos[in_car];
-  wire header_full = (cur_hdr == DBD_HDR_SYMS);
+  wire header_full = (cur_hdr == HDR_COUNT_FULL);
   wire [TRK_STORE_AW-1:0] region_base = {1'b0, in_car, 7'd0} + {5'd0, in_car, 3'd0};
 
   integer c;
@@ -104,7 +106,7 @@ module dbd_trk_wr (
       end
     end else begin
       if (stored) begin
-        wptr[in_car] <= (cur_wptr == TRK_REGION - 1) ? {TRK_PTR_W{1'b0}} : cur_wptr + 1'b1;
+        wptr[in_car] <= (cur_wptr == PTR_LAST) ? {TRK_PTR_W{1'b0}} : cur_wptr + 1'b1;
       end
       if (is_hdr && !header_full) begin
         hdr_count[in_car] <= cur_hdr + 1'b1;
@@ -137,8 +139,8 @@ module dbd_trk_wr (
   wire pilot = is_pay && (cur_pos >= TRK_POS_PILOT);
   wire neg_a = is_pre ? in_tag[0] : 1'b0;
   wire neg_b = is_pre ? in_tag[1] : 1'b0;
-  wire signed [TRK_Z_W-1:0] wide_i = {{(TRK_Z_W - DBD_SAMP_W) {in_i[DBD_SAMP_W-1]}}, in_i};
-  wire signed [TRK_Z_W-1:0] wide_q = {{(TRK_Z_W - DBD_SAMP_W) {in_q[DBD_SAMP_W-1]}}, in_q};
+  wire signed [TRK_Z_W-1:0] wide_i = $signed({{(TRK_Z_W - DBD_SAMP_W) {in_i[DBD_SAMP_W-1]}}, in_i});
+  wire signed [TRK_Z_W-1:0] wide_q = $signed({{(TRK_Z_W - DBD_SAMP_W) {in_q[DBD_SAMP_W-1]}}, in_q});
   wire signed [TRK_Z_W-1:0] a_i = neg_a ? -wide_i : wide_i;
   wire signed [TRK_Z_W-1:0] a_q = neg_a ? -wide_q : wide_q;
   wire signed [TRK_Z_W-1:0] b_i = neg_b ? -wide_i : wide_i;
@@ -166,7 +168,7 @@ module dbd_trk_wr (
     end else begin
       s1_pre <= is_pre;
       s1_pilot <= pilot;
-      s1_hdr_last <= is_hdr && (cur_hdr == DBD_HDR_SYMS - 1);
+      s1_hdr_last <= is_hdr && (cur_hdr == HDR_COUNT_LAST);
       s1_end <= is_end;
     end
   end
@@ -258,10 +260,7 @@ module dbd_trk_wr (
   reg signed [TRK_Z_W-1:0] s3_zq;
   reg [TRK_E1_W-1:0] s3_energy;
 
-  // The sum keeps bits 31:8, the top bit is never set.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*DBD_SAMP_W:0] square_sum = {1'b0, square_i} + {1'b0, square_q};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,19 +289,31 @@ module dbd_trk_wr (
   end
 
   // BLOCK SUMS
-  wire signed [TRK_C_W-1:0] term_x = {{(TRK_C_W - TRK_Z_W) {s3_zi[TRK_Z_W-1]}}, s3_zi};
-  wire signed [TRK_C_W-1:0] term_y = {{(TRK_C_W - TRK_Z_W) {s3_zq[TRK_Z_W-1]}}, s3_zq};
+  // Each sum adds its low half in stage 3 and its high half, with the registered carry, in
+  // stage 4, so no adder spans a whole sum in one clock. Sums are kept as bit patterns.
+  localparam C_LO_W = (TRK_C_W + 1) / 2;
+  localparam C_HI_W = TRK_C_W - C_LO_W;
+  localparam E_LO_W = TRK_PIL_E_W / 2;
+  localparam PRE_E_HI_W = TRK_PRE_E_W - E_LO_W;
+  localparam PIL_E_HI_W = TRK_PIL_E_W - E_LO_W;
 
+  wire [TRK_C_W-1:0] term_x = {{(TRK_C_W - TRK_Z_W) {s3_zi[TRK_Z_W-1]}}, s3_zi};
+  wire [TRK_C_W-1:0] term_y = {{(TRK_C_W - TRK_Z_W) {s3_zq[TRK_Z_W-1]}}, s3_zq};
+  wire [TRK_PRE_E_W-1:0] term_e = {{(TRK_PRE_E_W - TRK_E1_W) {1'b0}}, s3_energy};
+
+  // preamble, low halves
   reg pre_open;
-  reg signed [TRK_C_W-1:0] pre_x;
-  reg signed [TRK_C_W-1:0] pre_y;
-  reg [TRK_PRE_E_W-1:0] pre_energy;
+  reg [C_LO_W-1:0] pre_x_lo;
+  reg [C_LO_W-1:0] pre_y_lo;
+  reg [E_LO_W-1:0] pre_e_lo;
   reg [TRK_PRE_N_W-1:0] pre_count;
 
-  wire signed [TRK_C_W-1:0] pre_x_next = pre_open ? pre_x + term_x : term_x;
-  wire signed [TRK_C_W-1:0] pre_y_next = pre_open ? pre_y + term_y : term_y;
-  wire [TRK_PRE_E_W-1:0] pre_energy_next = (pre_open ? pre_energy : {TRK_PRE_E_W{1'b0}}) +
-      {{(TRK_PRE_E_W - TRK_E1_W) {1'b0}}, s3_energy};
+  wire [C_LO_W:0] pre_x_lo_next = {1'b0, pre_open ? pre_x_lo : {C_LO_W{1'b0}}} +
+      {1'b0, term_x[C_LO_W-1:0]};
+  wire [C_LO_W:0] pre_y_lo_next = {1'b0, pre_open ? pre_y_lo : {C_LO_W{1'b0}}} +
+      {1'b0, term_y[C_LO_W-1:0]};
+  wire [E_LO_W:0] pre_e_lo_next = {1'b0, pre_open ? pre_e_lo : {E_LO_W{1'b0}}} +
+      {1'b0, term_e[E_LO_W-1:0]};
   wire [TRK_PRE_N_W-1:0] pre_count_next = (pre_open ? pre_count : {TRK_PRE_N_W{1'b0}}) + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -315,34 +326,37 @@ module dbd_trk_wr (
 
   always @(posedge clk) begin
     if (s3_pre) begin
-      pre_x <= pre_x_next;
-      pre_y <= pre_y_next;
-      pre_energy <= pre_energy_next;
+      pre_x_lo  <= pre_x_lo_next[C_LO_W-1:0];
+      pre_y_lo  <= pre_y_lo_next[C_LO_W-1:0];
+      pre_e_lo  <= pre_e_lo_next[E_LO_W-1:0];
       pre_count <= pre_count_next;
     end
   end
 
-  reg signed [TRK_C_W-1:0] pilot_x[0:DBD_NCAR-1];
-  reg signed [TRK_C_W-1:0] pilot_y[0:DBD_NCAR-1];
-  reg [TRK_PIL_E_W-1:0] pilot_energy[0:DBD_NCAR-1];
+  // pilot blocks, low halves
+  reg [C_LO_W-1:0] pilot_x_lo[0:DBD_NCAR-1];
+  reg [C_LO_W-1:0] pilot_y_lo[0:DBD_NCAR-1];
+  reg [E_LO_W-1:0] pilot_e_lo[0:DBD_NCAR-1];
 
-  reg signed [TRK_C_W-1:0] s3_pilot_x;
-  reg signed [TRK_C_W-1:0] s3_pilot_y;
-  reg [TRK_PIL_E_W-1:0] s3_pilot_energy;
+  reg [C_LO_W-1:0] s3_pilot_x_lo;
+  reg [C_LO_W-1:0] s3_pilot_y_lo;
+  reg [E_LO_W-1:0] s3_pilot_e_lo;
 
-  wire signed [TRK_C_W-1:0] pilot_x_next = s3_pilot_first ? term_x : s3_pilot_x + term_x;
-  wire signed [TRK_C_W-1:0] pilot_y_next = s3_pilot_first ? term_y : s3_pilot_y + term_y;
-  wire [TRK_PIL_E_W-1:0] pilot_energy_next = (s3_pilot_first ? {TRK_PIL_E_W{1'b0}} : s3_pilot_energy) +
-      {{(TRK_PIL_E_W - TRK_E1_W) {1'b0}}, s3_energy};
+  wire [C_LO_W:0] pilot_x_lo_next = {1'b0, s3_pilot_first ? {C_LO_W{1'b0}} : s3_pilot_x_lo} +
+      {1'b0, term_x[C_LO_W-1:0]};
+  wire [C_LO_W:0] pilot_y_lo_next = {1'b0, s3_pilot_first ? {C_LO_W{1'b0}} : s3_pilot_y_lo} +
+      {1'b0, term_y[C_LO_W-1:0]};
+  wire [E_LO_W:0] pilot_e_lo_next = {1'b0, s3_pilot_first ? {E_LO_W{1'b0}} : s3_pilot_e_lo} +
+      {1'b0, term_e[E_LO_W-1:0]};
 
   // The carrier's sums are read one stage early. A sum still being written by the symbol
   // ahead is taken from the adder instead.
   wire pilot_forward = s3_pilot && (s3_car == s2_car);
 
   always @(posedge clk) begin
-    s3_pilot_x      <= pilot_forward ? pilot_x_next : pilot_x[s2_car];
-    s3_pilot_y      <= pilot_forward ? pilot_y_next : pilot_y[s2_car];
-    s3_pilot_energy <= pilot_forward ? pilot_energy_next : pilot_energy[s2_car];
+    s3_pilot_x_lo <= pilot_forward ? pilot_x_lo_next[C_LO_W-1:0] : pilot_x_lo[s2_car];
+    s3_pilot_y_lo <= pilot_forward ? pilot_y_lo_next[C_LO_W-1:0] : pilot_y_lo[s2_car];
+    s3_pilot_e_lo <= pilot_forward ? pilot_e_lo_next[E_LO_W-1:0] : pilot_e_lo[s2_car];
   end
 
   // Write enables are decoded a stage early to keep the carrier select off the adder path.
@@ -361,42 +375,166 @@ module dbd_trk_wr (
   always @(posedge clk) begin
     for (c = 0; c < DBD_NCAR; c = c + 1) begin
       if (s3_pilot_write[c]) begin
-        pilot_x[c] <= pilot_x_next;
-        pilot_y[c] <= pilot_y_next;
-        pilot_energy[c] <= pilot_energy_next;
+        pilot_x_lo[c] <= pilot_x_lo_next[C_LO_W-1:0];
+        pilot_y_lo[c] <= pilot_y_lo_next[C_LO_W-1:0];
+        pilot_e_lo[c] <= pilot_e_lo_next[E_LO_W-1:0];
+      end
+    end
+  end
+
+  // STAGE 4
+  reg s4_pre;
+  reg s4_pre_last;
+  reg s4_pre_open;
+  reg s4_pilot;
+  reg s4_pilot_first;
+  reg s4_pilot_last;
+  reg s4_hdr_last;
+  reg s4_end;
+  reg [DBD_CAR_W-1:0] s4_car;
+  reg [DBD_END_W-1:0] s4_code;
+  reg [TRK_PART_W-1:0] s4_partial;
+  reg [TRK_PRE_N_W-1:0] s4_count;
+  reg [C_LO_W-1:0] s4_x_lo;
+  reg [C_LO_W-1:0] s4_y_lo;
+  reg [E_LO_W-1:0] s4_e_lo;
+  reg s4_x_carry;
+  reg s4_y_carry;
+  reg s4_e_carry;
+  reg [C_HI_W-1:0] s4_x_term;
+  reg [C_HI_W-1:0] s4_y_term;
+  reg [PRE_E_HI_W-1:0] s4_e_term;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_pre <= 1'b0;
+      s4_pilot <= 1'b0;
+      s4_hdr_last <= 1'b0;
+      s4_end <= 1'b0;
+    end else begin
+      s4_pre <= s3_pre;
+      s4_pilot <= s3_pilot;
+      s4_hdr_last <= s3_hdr_last;
+      s4_end <= s3_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_pre_last <= s3_pre_last;
+    s4_pre_open <= pre_open;
+    s4_pilot_first <= s3_pilot_first;
+    s4_pilot_last <= s3_pilot_last;
+    s4_car <= s3_car;
+    s4_code <= s3_code;
+    s4_partial <= s3_partial;
+    s4_count <= pre_count_next;
+    if (s3_pre) begin
+      {s4_x_carry, s4_x_lo} <= pre_x_lo_next;
+      {s4_y_carry, s4_y_lo} <= pre_y_lo_next;
+      {s4_e_carry, s4_e_lo} <= pre_e_lo_next;
+    end else begin
+      {s4_x_carry, s4_x_lo} <= pilot_x_lo_next;
+      {s4_y_carry, s4_y_lo} <= pilot_y_lo_next;
+      {s4_e_carry, s4_e_lo} <= pilot_e_lo_next;
+    end
+    s4_x_term <= term_x[TRK_C_W-1:C_LO_W];
+    s4_y_term <= term_y[TRK_C_W-1:C_LO_W];
+    s4_e_term <= term_e[TRK_PRE_E_W-1:E_LO_W];
+  end
+
+  // preamble, high halves
+  reg [C_HI_W-1:0] pre_x_hi;
+  reg [C_HI_W-1:0] pre_y_hi;
+  reg [PRE_E_HI_W-1:0] pre_e_hi;
+
+  wire [C_HI_W-1:0] pre_x_hi_next = (s4_pre_open ? pre_x_hi : {C_HI_W{1'b0}}) + s4_x_term +
+      {{(C_HI_W - 1) {1'b0}}, s4_x_carry};
+  wire [C_HI_W-1:0] pre_y_hi_next = (s4_pre_open ? pre_y_hi : {C_HI_W{1'b0}}) + s4_y_term +
+      {{(C_HI_W - 1) {1'b0}}, s4_y_carry};
+  wire [PRE_E_HI_W-1:0] pre_e_hi_next = (s4_pre_open ? pre_e_hi : {PRE_E_HI_W{1'b0}}) +
+      s4_e_term + {{(PRE_E_HI_W - 1) {1'b0}}, s4_e_carry};
+
+  always @(posedge clk) begin
+    if (s4_pre) begin
+      pre_x_hi <= pre_x_hi_next;
+      pre_y_hi <= pre_y_hi_next;
+      pre_e_hi <= pre_e_hi_next;
+    end
+  end
+
+  // pilot blocks, high halves
+  reg [C_HI_W-1:0] pilot_x_hi[0:DBD_NCAR-1];
+  reg [C_HI_W-1:0] pilot_y_hi[0:DBD_NCAR-1];
+  reg [PIL_E_HI_W-1:0] pilot_e_hi[0:DBD_NCAR-1];
+
+  reg [C_HI_W-1:0] s4_pilot_x_hi;
+  reg [C_HI_W-1:0] s4_pilot_y_hi;
+  reg [PIL_E_HI_W-1:0] s4_pilot_e_hi;
+
+  wire [C_HI_W-1:0] pilot_x_hi_next = (s4_pilot_first ? {C_HI_W{1'b0}} : s4_pilot_x_hi) +
+      s4_x_term + {{(C_HI_W - 1) {1'b0}}, s4_x_carry};
+  wire [C_HI_W-1:0] pilot_y_hi_next = (s4_pilot_first ? {C_HI_W{1'b0}} : s4_pilot_y_hi) +
+      s4_y_term + {{(C_HI_W - 1) {1'b0}}, s4_y_carry};
+  wire [PIL_E_HI_W-1:0] pilot_e_hi_next = (s4_pilot_first ? {PIL_E_HI_W{1'b0}} : s4_pilot_e_hi) +
+      s4_e_term[PIL_E_HI_W-1:0] + {{(PIL_E_HI_W - 1) {1'b0}}, s4_e_carry};
+
+  wire pilot_hi_forward = s4_pilot && (s4_car == s3_car);
+
+  always @(posedge clk) begin
+    s4_pilot_x_hi <= pilot_hi_forward ? pilot_x_hi_next : pilot_x_hi[s3_car];
+    s4_pilot_y_hi <= pilot_hi_forward ? pilot_y_hi_next : pilot_y_hi[s3_car];
+    s4_pilot_e_hi <= pilot_hi_forward ? pilot_e_hi_next : pilot_e_hi[s3_car];
+  end
+
+  reg [DBD_NCAR-1:0] s4_pilot_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_pilot_write <= {DBD_NCAR{1'b0}};
+    end else begin
+      s4_pilot_write <= s3_pilot_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < DBD_NCAR; c = c + 1) begin
+      if (s4_pilot_write[c]) begin
+        pilot_x_hi[c] <= pilot_x_hi_next;
+        pilot_y_hi[c] <= pilot_y_hi_next;
+        pilot_e_hi[c] <= pilot_e_hi_next;
       end
     end
   end
 
   // EVENTS
-  wire pre_event = s3_pre && s3_pre_last;
-  wire pilot_event = s3_pilot && s3_pilot_last;
+  wire pre_event = s4_pre && s4_pre_last;
+  wire pilot_event = s4_pilot && s4_pilot_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid <= 1'b0;
     end else begin
-      ev_valid <= pre_event || pilot_event || s3_hdr_last || s3_end;
+      ev_valid <= pre_event || pilot_event || s4_hdr_last || s4_end;
     end
   end
 
   always @(posedge clk) begin
-    ev_car <= s3_car;
-    ev_code <= s3_code;
-    ev_partial <= s3_partial;
-    ev_count <= pre_count_next;
+    ev_car <= s4_car;
+    ev_code <= s4_code;
+    ev_partial <= s4_partial;
+    ev_count <= s4_count;
     if (pre_event) begin
       ev_type <= TRK_EV_PRE;
-      ev_x <= pre_x_next;
-      ev_y <= pre_y_next;
-      ev_energy <= pre_energy_next;
+      ev_x <= $signed({pre_x_hi_next, s4_x_lo});
+      ev_y <= $signed({pre_y_hi_next, s4_y_lo});
+      ev_energy <= {pre_e_hi_next, s4_e_lo};
     end else if (pilot_event) begin
       ev_type <= TRK_EV_PIL;
-      ev_x <= pilot_x_next;
-      ev_y <= pilot_y_next;
-      ev_energy <= {{(TRK_PRE_E_W - TRK_PIL_E_W) {1'b0}}, pilot_energy_next};
+      ev_x <= $signed({pilot_x_hi_next, s4_x_lo});
+      ev_y <= $signed({pilot_y_hi_next, s4_y_lo});
+      ev_energy <= {{(TRK_PRE_E_W - TRK_PIL_E_W) {1'b0}}, pilot_e_hi_next, s4_e_lo};
     end else begin
-      ev_type <= s3_end ? TRK_EV_END : TRK_EV_HDR;
+      ev_type <= s4_end ? TRK_EV_END : TRK_EV_HDR;
       ev_x <= {TRK_C_W{1'b0}};
       ev_y <= {TRK_C_W{1'b0}};
       ev_energy <= {TRK_PRE_E_W{1'b0}};
