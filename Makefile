@@ -23,7 +23,7 @@ lint:
 	  *) echo "FAIL lint: cannot search rtl"; status=1 ;; \
 	esac; \
 	for build in top $(LINT_UNITS); do \
-	  if [ $$build = top ]; then list=rtl/dbd_top.f; top=dbd_top; else list=rtl/$$build.f; top=dbd_$$build; fi; \
+	  if [ $$build = top ]; then list=$(TOP_F); top=dbd_top; else list=rtl/$$build.f; top=dbd_$$build; fi; \
 	  verilator --lint-only -Wall $(INC) rtl/dbd_lint.vlt -f $$list --top-module $$top \
 	    >build/lint/$$build.verilator.log 2>&1 || { cat build/lint/$$build.verilator.log; echo "FAIL lint: verilator $$list"; status=1; }; \
 	  slang $(INC) -f $$list --top $$top -Weverything -Werror --error-limit 0 -f rtl/dbd_lint_slang.f -q \
