@@ -18,6 +18,27 @@ class Impairment:
     clock_ppm: float = 0.0           # symbol clock error
 
 
+# SHIP MOTION AND OSCILLATOR
+
+LIGHT = 299792458.0
+GRAVITY = 9.81
+
+
+def doppler_hz(velocity, carrier_hz):
+    """Shift of a carrier sent from an antenna moving at `velocity` m/s along the line of sight."""
+    return velocity * carrier_hz / LIGHT
+
+
+def wiener_rate(level_dbc, offset_hz):
+    """Phase diffusion in rad^2/s of an oscillator whose 1/f^2 phase noise is `level_dbc` dBc/Hz at `offset_hz`."""
+    return 4.0 * np.pi ** 2 * offset_hz ** 2 * 10.0 ** (level_dbc / 10.0)
+
+
+def phase_noise_per_symbol(diffusion, rate):
+    """Wiener increment in radians rms per symbol, the unit of Impairment.phase_noise."""
+    return float(np.sqrt(diffusion / rate))
+
+
 def amplitude_for(esno_db, sigma, rate):
     """Carrier rms amplitude in LSB that gives Es/N0 over a per-sample noise sigma (complex)."""
     return np.sqrt(10.0 ** (esno_db / 10.0) * sigma * sigma * rate / FS)

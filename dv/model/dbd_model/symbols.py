@@ -16,11 +16,12 @@ def qpsk(index):
 
 
 def burst(rng, l0, h6, mc, segments, freq=0.0, phase=0.0, amplitude=8000.0, esno_db=20.0,
-          end_code=0, header_flips=0, extra_pay=0, uw=None):
+          end_code=0, header_flips=0, extra_pay=0, uw=None, drift=0.0, phase_noise=0.0):
     """Symbol stream of one burst as det sends it: list of (kind, last, i, q, tag).
 
-    freq in cycles per symbol. segments whole 68-symbol blocks of payload, then extra_pay more
-    payload symbols before the END marker (an unfinished segment).
+    freq in cycles per symbol and drift, a linear frequency ramp, in cycles per symbol squared.
+    phase_noise is the Wiener increment in radians rms per symbol. segments whole 68-symbol blocks
+    of payload, then extra_pay more payload symbols before the END marker (an unfinished segment).
     """
     uw = rng.integers(0, 4, l0) if uw is None else np.asarray(uw[:l0])
     header_bits = rm.encode(h6).astype(np.int64)
@@ -39,8 +40,14 @@ def burst(rng, l0, h6, mc, segments, freq=0.0, phase=0.0, amplitude=8000.0, esno
     values = np.concatenate([qpsk(uw), header, np.array(payload, dtype=complex)])
     n = np.arange(len(values))
     sigma = amplitude * math.sqrt(0.5 / 10 ** (esno_db / 10))
-    received = amplitude * values * np.exp(1j * (2 * math.pi * freq * n + phase))
-    received += sigma * (rng.standard_normal(len(values)) + 1j * rng.standard_normal(len(values)))
+    noise = sigma * (rng.standard_normal(len(values)) + 1j * rng.standard_normal(len(values)))
+    angle = 2 * math.pi * freq * n + phase
+    if drift:
+        angle = angle + math.pi * drift * n * n
+    if phase_noise > 0.0:
+        # drawn after the noise, so streams without phase noise keep their values
+        angle = angle + np.concatenate([[0.0], np.cumsum(rng.normal(0.0, phase_noise, len(values) - 1))])
+    received = amplitude * values * np.exp(1j * angle) + noise
     i_values = np.clip(np.floor(received.real + 0.5), -32768, 32767).astype(np.int64)
     q_values = np.clip(np.floor(received.imag + 0.5), -32768, 32767).astype(np.int64)
 

@@ -6,7 +6,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
 
-from dbd_model import fx, gen, hdr, lre, symbols, trk  # noqa: E402
+from dbd_model import channel, fx, gen, hdr, lre, symbols, trk  # noqa: E402
 
 
 def hx(value, bits):
@@ -38,6 +38,76 @@ def random_burst(rng, seed_name):
         cut = l0 + int(rng.integers(5, 32))
         stream = stream[:cut] + [stream[-1]]
     return derotated(stream), mc
+
+
+# SHIP MOTION
+# Ku-band uplink at 14 GHz. Heave and roll move the antenna by up to 10 m/s along the line of sight
+# with up to 1 g, and the BUC has -75 dBc/Hz at 10 kHz on a 1/f^2 slope.
+UPLINK_HZ = 14e9
+SHIP_SPEED = 10.0
+SHIP_ACCEL = channel.GRAVITY
+TERMINAL_OFFSET_HZ = 3000.0
+BUC_DBC = -75.0
+BUC_OFFSET_HZ = 10e3
+SHIP_RATES = (0.25e6, 1e6, 3e6, 16e6)
+SHIP_SEEDS = ('heave_and_roll', 'pilot_wrap')
+WRAP_TRIES = 400
+
+
+def anchors(stream):
+    """Header phase and the phase of every complete pilot block, as trk measures them."""
+    header = [s for s in stream if s[0] == symbols.KIND_HDR]
+    _, bits, _ = hdr.decode([s[2] for s in header], [s[3] for s in header])
+    block = trk.Block()
+    for k, (_, _, i, q, _) in enumerate(header):
+        block.add(int(i), int(q), *trk.known_point(trk.KIND_HDR, k, 0, int(bits[k])))
+    phases = [trk.cordic(block.c_re, block.c_im)[0]]
+    payload = [s for s in stream if s[0] == symbols.KIND_PAY]
+    period = trk.SEG_SYMS + trk.PILOT_SYMS
+    for start in range(0, len(payload) - period + 1, period):
+        block = trk.Block()
+        for _, _, i, q, _ in payload[start + trk.SEG_SYMS:start + period]:
+            block.add(int(i), int(q), 1, 1)
+        phases.append(trk.cordic(block.c_re, block.c_im)[0])
+    return phases
+
+
+def half_cycle_crossings(phases):
+    """Steps between anchors whose short way passes through half a cycle, where the 16-bit phase wraps."""
+    count = 0
+    for before, after in zip(phases, phases[1:]):
+        step = trk._signed16(after - before)
+        if not -32768 <= trk._signed16(before) + step <= 32767:
+            count += 1
+    return count
+
+
+def ship_burst(rng, seed_name):
+    """A burst from a moving ship: terminal offset plus Doppler, a Doppler ramp and BUC phase noise.
+
+    pilot_wrap keeps only bursts in which the residual frequency error after lre carries the pilot
+    phase through half a cycle, at low Es/N0 and short preambles where that error is largest.
+    """
+    for _ in range(WRAP_TRIES):
+        rate = float(rng.choice(SHIP_RATES))
+        offset = rng.uniform(-TERMINAL_OFFSET_HZ, TERMINAL_OFFSET_HZ)
+        doppler = channel.doppler_hz(rng.uniform(-SHIP_SPEED, SHIP_SPEED), UPLINK_HZ)
+        ramp = channel.doppler_hz(rng.uniform(-SHIP_ACCEL, SHIP_ACCEL), UPLINK_HZ)
+        noise = channel.phase_noise_per_symbol(channel.wiener_rate(BUC_DBC, BUC_OFFSET_HZ), rate)
+        if seed_name == 'pilot_wrap':
+            l0, esno, segments = int(rng.choice([32, 32, 64])), rng.uniform(-1, 5), int(rng.integers(4, 9))
+        else:
+            l0, esno, segments = int(rng.choice([32, 64, 96])), rng.uniform(3, 20), int(rng.integers(2, 9))
+        mod = int(rng.choice([0, 1, 2, 3]))
+        mc = mod | (int(rng.integers(0, 10)) << 2) | (int(rng.integers(70, 100)) << 6) | (1 << 16)
+        amplitude = float(rng.choice([1500, 6000, 12000]))
+        stream = symbols.burst(rng, l0, int(rng.integers(0, 64)), mc, segments, freq=(offset + doppler) / rate,
+                               drift=ramp / rate ** 2, phase=rng.uniform(0, 2 * np.pi), amplitude=amplitude,
+                               esno_db=esno, phase_noise=noise)
+        stream = derotated(stream)
+        if seed_name != 'pilot_wrap' or half_cycle_crossings(anchors(stream)):
+            return stream, mc, esno
+    raise ValueError('no burst with a pilot phase wrap in %d tries' % WRAP_TRIES)
 
 
 def emit(lines, model, car, entry, stream, mc):
@@ -100,8 +170,15 @@ def build(seed_name):
     count = {'one_carrier': 6}.get(seed_name, 28)
     carriers = 1 if seed_name == 'one_carrier' else 8
     queues = {c: [] for c in range(carriers)}
+    truth = []
     for _ in range(count):
-        queues[int(rng.integers(0, carriers))].append(random_burst(rng, seed_name))
+        car = int(rng.integers(0, carriers))
+        if seed_name in SHIP_SEEDS:
+            stream, mc, esno = ship_burst(rng, seed_name)
+            queues[car].append((stream, mc))
+            truth.append((car, esno, half_cycle_crossings(anchors(stream))))
+        else:
+            queues[car].append(random_burst(rng, seed_name))
 
     model = trk.Stream()
     lines = ['# trk stimulus, seed %s' % seed_name]
@@ -128,7 +205,24 @@ def build(seed_name):
         if seed_name != 'calm_sea' and rng.random() < 0.03:
             lines.append('R %x' % int(rng.choice([100, 50, 10])))
     lines.append('R 64')
+    if truth:
+        report_esno(seed_name, truth, model)
     return lines, model
+
+
+def report_esno(seed_name, truth, model):
+    """Burst Es/N0 estimates against the channel's, in each carrier's order, and the pilot phase wraps."""
+    ends = {}
+    for car, _, esno in model.ends:
+        ends.setdefault(car, []).append(esno / 256.0)
+    errors = []
+    for car, true_esno, _ in truth:
+        errors.append(ends[car].pop(0) - true_esno)
+    wraps = sum(1 for _, _, crossings in truth if crossings)
+    print('trk %s: Es/N0 estimate bias %+.2f dB, spread %.2f dB over %d bursts; pilot phase wraps in %d bursts' % (
+        seed_name, float(np.mean(errors)), float(np.std(errors)), len(errors), wraps))
+    if seed_name == 'pilot_wrap' and wraps != len(truth):
+        raise ValueError('pilot_wrap: %d of %d bursts wrap' % (wraps, len(truth)))
 
 
 def write(seed_name, out):
