@@ -363,6 +363,9 @@ module tb_top;
 
   longint unsigned ring_iterations[NVNO];  // iteration fields of the records read back
   int unsigned ring_records[NVNO];
+  real esno_sum = 0.0;  // Es/N0 fields of the records read back, in dB
+  real esno_square = 0.0;
+  int unsigned esno_count = 0;
 
   // RECORD SCOREBOARD
   // Records are compared after the run, at their ring positions, so order across VNOs is free.
@@ -432,6 +435,11 @@ module tb_top;
             break;
           end
           seen = memory.read_version(addr + 8 * w, word_version);
+          if (w == 1) begin
+            esno_sum += $signed(seen[63:48]) / 256.0;
+            esno_square += ($signed(seen[63:48]) / 256.0) ** 2;
+            esno_count++;
+          end
           if (w == 3) begin
             ring_iterations[v] += seen[5:0];
             ring_records[v]++;
@@ -533,6 +541,7 @@ module tb_top;
   int unsigned target_step;
   int unsigned target_tolerance;
   int unsigned target_cap;
+  int unsigned target_windows;  // disjoint windows with both VNOs backlogged, at least
   int target_esno;  // 1/100 dB
   int unsigned target_bursts;
   longint unsigned target_first;
@@ -557,11 +566,12 @@ module tb_top;
     if ($fscanf(fd, "%s", kind) == 1) begin
       target_kind = kind;
       void'($fscanf(fd, "%d %d %d", target_bursts, target_first, target_last));
-      if (kind == "throughput") void'($fscanf(fd, "%d", target_esno));
-      // the aggressor's admissions hang on decoder timing, so only its accounting and caps are checked
+      if (kind == "throughput" || kind == "esno") void'($fscanf(fd, "%d", target_esno));
+      // the aggressor's admissions hang on decoder timing, so its records are matched, not counted
       if (kind == "isolation") begin
-        void'($fscanf(fd, "%d %d %d %d %d %d", target_vno[0], target_vno[1], target_window, target_step,
-                      target_tolerance, target_cap));
+        if ($fscanf(fd, "%d %d %d %d %d %d %d", target_vno[0], target_vno[1], target_window, target_step,
+                    target_tolerance, target_cap, target_windows) != 7)
+          fail("target.txt: isolation needs seven fields");
         unchecked[target_vno[0]] = 1;
       end
     end
@@ -601,6 +611,96 @@ module tb_top;
         both_backlogged.push_back(in_system[target_vno[0]] != 0 && in_system[target_vno[1]] != 0);
     end
   end
+
+  // AGGRESSOR RECORDS
+  // Which of the aggressor's bursts meet a full quota depends on decoder timing, so the model lists every
+  // record the VNO may write. Each record in its ring is matched to the one of the same carrier, superframe
+  // and slot and compared whole, with its sequence number equal to its ring position. A burst is matched at
+  // most once, and on each carrier the records keep their burst order.
+  task automatic check_candidates(input int unsigned v, input int unsigned count, output int unsigned matched);
+    int fd;
+    string line;
+    string cand_line[$];
+    logic [18:0] cand_key[$];
+    bit cand_used[$];
+    logic [63:0] mask[8];
+    int last_found[8];
+    matched = 0;
+    for (int w = 0; w < 8; w++) mask[w] = '1;
+    for (int c = 0; c < 8; c++) last_found[c] = -1;
+    fd = $fopen({vectors, "/candidates.txt"}, "r");
+    if (fd == 0) begin
+      fail("no candidates.txt");
+      return;
+    end
+    while ($fgets(line, fd)) begin
+      string tokens[$];
+      int start = 0;
+      for (int c = 0; c <= line.len(); c++) begin
+        if (c == line.len() || line[c] == " " || line[c] == "\n") begin
+          if (c > start) tokens.push_back(line.substr(start, c - 1));
+          start = c + 1;
+        end
+      end
+      if (tokens.size() < 3) continue;
+      if (tokens[0] == "MASK") begin
+        for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
+      end else if (tokens[0].atohex() == v) begin
+        logic [63:0] first_word;
+        first_word = hex64(tokens[2]);
+        cand_line.push_back(line);
+        cand_key.push_back(first_word[34:16]);
+        cand_used.push_back(1'b0);
+      end
+    end
+    $fclose(fd);
+
+    for (int unsigned n = 0; n < count; n++) begin
+      longint unsigned addr;
+      logic [63:0] first_word;
+      string tokens[$];
+      int start = 0;
+      int found = -1;
+      addr = ring_address(v, n);
+      first_word = memory.read_word(addr);
+      checks++;
+      if (!memory.written(addr)) begin
+        fail($sformatf("VNO %0d record %0d never written", v, n));
+        continue;
+      end
+      foreach (cand_key[c]) if (found < 0 && !cand_used[c] && cand_key[c] == first_word[34:16]) found = c;
+      if (found < 0) begin
+        fail($sformatf("VNO %0d record %0d (carrier %0d, superframe %0d, slot %0d) matches no burst of the model", v,
+                       n, first_word[21:19], first_word[23:22], first_word[34:24]));
+        continue;
+      end
+      cand_used[found] = 1'b1;
+      matched++;
+      if (found < last_found[first_word[21:19]])
+        fail($sformatf("VNO %0d record %0d: carrier %0d records out of burst order", v, n, first_word[21:19]));
+      last_found[first_word[21:19]] = found;
+      if (first_word[15:0] != n[15:0])
+        fail($sformatf("VNO %0d record %0d carries sequence number %0d", v, n, first_word[15:0]));
+      for (int c = 0; c <= cand_line[found].len(); c++) begin
+        if (c == cand_line[found].len() || cand_line[found][c] == " " || cand_line[found][c] == "\n") begin
+          if (c > start) tokens.push_back(cand_line[found].substr(start, c - 1));
+          start = c + 1;
+        end
+      end
+      for (int w = 0; w + 2 < tokens.size(); w++) begin
+        logic [63:0] expected;
+        logic [63:0] seen;
+        logic [63:0] word_mask;
+        expected  = hex64(tokens[w+2]);
+        word_mask = (w < 8) ? mask[w] : '1;
+        if (w == 0) word_mask[15:0] = '0;
+        seen = memory.read_word(addr + 8 * w);
+        checks++;
+        if ((seen & word_mask) !== (expected & word_mask))
+          fail($sformatf("VNO %0d record %0d word %0d: %h, expected %h", v, n, w, seen, expected));
+      end
+    end
+  endtask
 
   function automatic real share_error(real share);
     return (share > 1.0) ? share - 1.0 : 1.0 - share;
@@ -649,6 +749,7 @@ module tb_top;
       longint unsigned lost_b;
       int unsigned first = 0;
       int unsigned records_a;
+      int unsigned matched_a;
       int unsigned below_cap = 0;
       worst[0] = 1.0;
       worst[1] = 1.0;
@@ -696,13 +797,14 @@ module tb_top;
           fail($sformatf("isolation: VNO %0d served %.3f of its half in the window at clock %0d",
                          target_vno[k], worst[k], worst_at[k]));
       end
-      // at least two disjoint windows with both VNOs backlogged, or the shares are never put to the test
+      // enough disjoint windows with both VNOs backlogged, or the shares are never put to the test
       checks++;
-      if (disjoint < 2)
+      if (disjoint < target_windows)
         fail($sformatf("isolation: both VNOs backlogged in only %0d disjoint windows", disjoint));
-      // every record of the aggressor must stop at the cap
+      // every record of the aggressor must be one of the model's and stop at the cap
       apb_read(20'h00420 + target_vno[0] * 20'h40, counter);
       records_a = counter[15:0];
+      check_candidates(target_vno[0], records_a, matched_a);
       for (int n = 0; n < records_a; n++) begin
         logic [63:0] word;
         word = memory.read_word(ring_address(target_vno[0], n) + 24);
@@ -722,8 +824,20 @@ module tb_top;
                          target_window, disjoint, windows_total),
                $sformatf("worst share A %.3f at clock %0d, worst share B %.3f at clock %0d, B losses %0d", worst[0],
                          worst_at[0], worst[1], worst_at[1], lost_b),
-               $sformatf("A records %0d with %0d below the cap, A drops %0d, decoder load %.1f%%", records_a,
-                         below_cap, drops[target_vno[0]], 100.0 * busy_clocks / (target_last - target_first)));
+               $sformatf("A records %0d with %0d below the cap and %0d matched to the model, A drops %0d, %s",
+                         records_a, below_cap, matched_a, drops[target_vno[0]],
+                         $sformatf("decoder load %.1f%%", 100.0 * busy_clocks / (target_last - target_first))));
+    end else if (target_kind == "esno") begin
+      real mean;
+      real spread;
+      // no accuracy is specified for the estimate, so the figures are reported only
+      checks++;
+      if (esno_count == 0) fail("esno: no record read back");
+      mean   = (esno_count == 0) ? 0.0 : esno_sum / esno_count;
+      spread = (esno_count == 0) ? 0.0 : esno_square / esno_count - mean * mean;
+      spread = (spread > 0.0) ? $sqrt(spread) : 0.0;
+      $display("TARGET esno: %0d records, channel Es/N0 %.2f dB, estimate mean %.2f dB, bias %.2f dB, spread %.2f dB",
+               esno_count, target_esno / 100.0, mean, mean - target_esno / 100.0, spread);
     end
   endtask
 

@@ -39,6 +39,35 @@ def phase_noise_per_symbol(diffusion, rate):
     return float(np.sqrt(diffusion / rate))
 
 
+# A ship's terminal on the Ku-band uplink at 14 GHz. Heave of 2 m at a 6 s period and roll of 20 degrees at
+# 8 s with the antenna 30 m above the roll axis move it by up to 10 m/s along the line of sight with up to
+# 0.9 g, so the Doppler shift reaches 480 Hz and its ramp 410 Hz/s. The BUC has -75 dBc/Hz at 10 kHz on a
+# 1/f^2 slope.
+KU_UPLINK_HZ = 14e9
+HEAVE_M, HEAVE_S = 2.0, 6.0
+ROLL_RAD, ROLL_S, ROLL_LEVER_M = np.radians(20.0), 8.0, 30.0
+BUC_DBC, BUC_OFFSET_HZ = -75.0, 10e3
+
+
+def ship_motion(rng, carrier_hz=KU_UPLINK_HZ):
+    """(Doppler shift in Hz, ramp in Hz/s) of one burst, with the ship at a random point of its heave and roll."""
+    heave, roll = rng.uniform(0.0, 2 * np.pi, 2)
+    heave_w, roll_w = 2 * np.pi / HEAVE_S, 2 * np.pi / ROLL_S
+    swing = ROLL_LEVER_M * ROLL_RAD
+    velocity = HEAVE_M * heave_w * np.sin(heave) + swing * roll_w * np.sin(roll)
+    acceleration = HEAVE_M * heave_w ** 2 * np.cos(heave) + swing * roll_w ** 2 * np.cos(roll)
+    return float(doppler_hz(velocity, carrier_hz)), float(doppler_hz(acceleration, carrier_hz))
+
+
+def buc_phase_noise(rate):
+    return phase_noise_per_symbol(wiener_rate(BUC_DBC, BUC_OFFSET_HZ), rate)
+
+
+def esno_of(amplitude, sigma, rate):
+    """Es/N0 in dB of a carrier of rms amplitude `amplitude` over a per-sample noise sigma, the inverse of amplitude_for."""
+    return float(10.0 * np.log10(amplitude * amplitude * FS / (sigma * sigma * rate)))
+
+
 def amplitude_for(esno_db, sigma, rate):
     """Carrier rms amplitude in LSB that gives Es/N0 over a per-sample noise sigma (complex)."""
     return np.sqrt(10.0 ** (esno_db / 10.0) * sigma * sigma * rate / FS)

@@ -21,10 +21,14 @@ CAP_B = 30
 WINDOW = 160000
 STEP = 1000
 TOLERANCE_PCT = 10
-ISOLATION_SLOTS = 10            # B slots per carrier and superframe
+RATE_A = 4.25e6
+RATE_B = 1.7e6
+ISOLATION_L0 = 32
+ISOLATION_SLOT = 32 + 32 + 384 + 24 + 16        # L0 = 32, N = 1536 on 16APSK, 16 guard symbols
+B_SLOTS = 6                     # per carrier and superframe, 15 of A's take as long
 ESNO_A = 3.0
-ESNO_B = 5.5
-
+ESNO_B_SHARE = 4.5
+ESNO_B_CLEAN = 9.0
 
 def _impairment(rng, esno):
     return channel.Impairment(esno_db=esno, freq_hz=float(rng.uniform(-3000, 3000)), phase=float(rng.uniform(0, 6.28)),
@@ -65,7 +69,7 @@ def target_throughput():
                     target=('throughput', int(round(THROUGHPUT_ESNO * 100))), check=_check_throughput)
 
 
-def _check_isolation(sc, outcomes, back):
+def _check_isolation(sc, outcomes, back, clean):
     code = codes.load()[0]
     lost = [(w.car, w.sfn, w.slot, outcome) for w, outcome in outcomes if w.vno == VNO_B and outcome != 'record']
     if lost:
@@ -86,43 +90,49 @@ def _check_isolation(sc, outcomes, back):
                                               100 * offered_b))
     if offered_a <= 1.0:
         raise ValueError('isolation: A offers %.0f%% of the decoder, not above its capacity' % (100 * offered_a))
+    if clean and crc_fail:
+        raise ValueError('isolation: %d of the %d records of B fail their CRC' % (crc_fail, len(b_records)))
+    if not clean and offered_b <= 0.5:
+        raise ValueError('isolation: B offers %.0f%% of the decoder, so it cannot stay backlogged' % (100 * offered_b))
 
 
-def target_isolation():
-    """VNO B on carriers 0 to 3 at 3.125 Msym/s, VNO A on carriers 4 to 7 at 4.8 Msym/s, both 16APSK rate 1/3
-    N = 1536 with equal quanta. A's bursts arrive far below their threshold and all run to the cap of 20,
-    offering more than the decoder's capacity. B runs close to its threshold with a cap of 30, so that it
-    offers more than half the decoder and stays backlogged.
+def _isolation(name, esno_b, windows):
+    """VNO B on carriers 0 to 3 at 1.7 Msym/s and VNO A on carriers 4 to 7 at 4.25 Msym/s, 23.8 Msym/s in all,
+    every burst 16APSK rate 1/3 N = 1536 with L0 = 32 (472 symbols in slots of 488), with equal quanta.
+    A's bursts arrive far below their threshold and all run to the cap of 20.
 
-    Four 3 Msym/s carriers cannot carry more capped codewords than the decoder takes, so A runs faster. The
-    calendar holds 4 x 6 + 4 x 9 of its 64 entries. B's carriers are slow enough that their demap ends lie
-    more than the model's ordering margin apart, so each B codeword must cost about 1,700 decoder clocks
-    for B to fill its half."""
+    Decoder load: rate 1/3 takes about 115 clocks per iteration, so a codeword costs 2,418 clocks at A's cap
+    and 3,568 at B's cap of 30 (the model's decode clocks). Each A carrier sends a burst every 9,186 clocks,
+    so A offers 4 x 2,418 / 9,186 = 105% of the decoder. Each B carrier sends one every 22,965 clocks, so B
+    offers 4 x 3,568 / 22,965 = 62% if all its bursts reach the cap, and 4 x 844 / 22,965 = 15% if they end
+    after 6 iterations. Both must stay above half for both to stay backlogged. At the 24 Msym/s aggregate,
+    A over capacity leaves at most 7.8 Msym/s to B, and B would need about 20 iterations per codeword on
+    average to fill its half, which no Es/N0 gives with every CRC passing. The share is therefore measured
+    with B near its own cap (target_isolation), and B's no-loss case at an Es/N0 where every codeword
+    decodes (target_isolation_no_loss)."""
     from .scenario import Phase, Scenario, Transmit, Vno  # scenario imports this module
-    rng = gen.rng_for('target_isolation/impairments')
+    rng = gen.rng_for(name + '/impairments')
     level = 2500.0
-    rate_b, rate_a = 3.125e6, 4.8e6
-    sigma = channel.sigma_for(ESNO_B, level, rate_b)
-    level_a = float(channel.amplitude_for(ESNO_A, sigma, rate_a))
-    carriers = [gen.Carrier(index=c, rate=rate_b, centre=-28e6 + 8e6 * c, rolloff=1, uwsel=c & 3, l0=64, win=16,
-                            loop=0xA5, amplitude=level) for c in range(4)]
-    carriers += [gen.Carrier(index=c, rate=rate_a, centre=-28e6 + 8e6 * c, rolloff=1, uwsel=c & 3, l0=64, win=16,
-                             loop=0xA5, amplitude=level_a) for c in range(4, 8)]
+    sigma = channel.sigma_for(esno_b, level, RATE_B)
+    level_a = float(channel.amplitude_for(ESNO_A, sigma, RATE_A))
+    carriers = [gen.Carrier(index=c, rate=RATE_B, centre=-28e6 + 8e6 * c, rolloff=1, uwsel=c & 3, l0=ISOLATION_L0,
+                            win=16, loop=0xA5, amplitude=level) for c in range(4)]
+    carriers += [gen.Carrier(index=c, rate=RATE_A, centre=-28e6 + 8e6 * c, rolloff=1, uwsel=c & 3, l0=ISOLATION_L0,
+                             win=16, loop=0xA5, amplitude=level_a) for c in range(4, 8)]
 
-    # 2 B slots take as long as 3 A slots of 532 symbols; carriers of each VNO are a quarter slot apart
-    b_per_superframe = ISOLATION_SLOTS
-    a_per_superframe = ISOLATION_SLOTS * 3 // 2
-    superframe = b_per_superframe * SLOT_SYMBOLS
-    a_slot = 532
+    # carriers of each VNO a quarter slot apart, so B's demap ends are 5,741 clocks apart
+    a_slots = int(round(B_SLOTS * RATE_A / RATE_B))
+    length = ISOLATION_SLOT - 8
     slots = []
     for c in range(4):
-        slots += [gen.Slot(c, VNO_B, 8 + 130 * c + SLOT_SYMBOLS * k, 512, 0x10) for k in range(b_per_superframe)]
+        slots += [gen.Slot(c, VNO_B, 8 + ISOLATION_SLOT // 4 * c + ISOLATION_SLOT * k, length, 0x10)
+                  for k in range(B_SLOTS)]
     for c in range(4, 8):
-        slots += [gen.Slot(c, VNO_A, 8 + 133 * (c - 4) + a_slot * k, 512, 0x10)
-                  for k in range(a_per_superframe)]
+        slots += [gen.Slot(c, VNO_A, 8 + ISOLATION_SLOT // 4 * (c - 4) + ISOLATION_SLOT * k, length, 0x10)
+                  for k in range(a_slots)]
     # each VNO's bank in due order, because btp holds a head entry until it is due
     slots.sort(key=lambda s: (s.vno, s.start))
-    esno = {VNO_A: ESNO_A, VNO_B: ESNO_B}
+    esno = {VNO_A: ESNO_A, VNO_B: esno_b}
     sends = [[Transmit(modcod_index=4, impairment=_impairment(rng, esno[s.vno])) for s in slots]
              for _ in range(SUPERFRAMES)]
 
@@ -131,15 +141,29 @@ def target_isolation():
     quantum = max(ldpc.cap_cost(code, CAP_A), ldpc.cap_cost(code, CAP_B))
     vnos = [Vno(VNO_A, quota=20, quantum=quantum, icap=CAP_A, ring_base=0x10000000, ring_log2=9, ring_stride=4,
                 plan_base=0, plan_cap=64),
-            Vno(VNO_B, quota=60, quantum=quantum, icap=CAP_B, ring_base=0x10100000, ring_log2=9, ring_stride=4,
+            Vno(VNO_B, quota=40, quantum=quantum, icap=CAP_B, ring_base=0x10100000, ring_log2=9, ring_stride=4,
                 plan_base=128, plan_cap=64)]
-    phase = Phase(superframe_symbols=superframe, plans=[slots] * SUPERFRAMES, sends=sends)
-    return Scenario('target_isolation', carriers, vnos, {4: APSK16_R13}, [0], [phase], noise_sigma=sigma,
-                    unchecked=[VNO_A], target=('isolation', VNO_A, VNO_B, WINDOW, STEP, TOLERANCE_PCT, CAP_A),
-                    check=_check_isolation)
+    phase = Phase(superframe_symbols=B_SLOTS * ISOLATION_SLOT, plans=[slots] * SUPERFRAMES, sends=sends)
+    # headers at 3 dB after a 32-symbol preamble see a few hard-decision errors, so the distance limit is the widest
+    return Scenario(name, carriers, vnos, {4: APSK16_R13}, [0], [phase], noise_sigma=sigma, dmax=7,
+                    unchecked=[VNO_A], target=('isolation', VNO_A, VNO_B, WINDOW, STEP, TOLERANCE_PCT, CAP_A, windows),
+                    check=lambda sc, outcomes, back: _check_isolation(sc, outcomes, back, windows == 0))
+
+
+def target_isolation():
+    """B near its threshold with a cap of 30, so that it offers more than half the decoder and stays
+    backlogged, and every 160,000-clock window with both backlogged is measured (at least two disjoint)."""
+    return _isolation('target_isolation', ESNO_B_SHARE, 2)
+
+
+def target_isolation_no_loss():
+    """B well above its threshold, so that every codeword decodes in a few iterations, at its full load beside
+    A's overload. B is not backlogged for long, so no window is required."""
+    return _isolation('target_isolation_no_loss', ESNO_B_CLEAN, 0)
 
 
 SCENARIOS = {
     'target_throughput': target_throughput,
     'target_isolation': target_isolation,
+    'target_isolation_no_loss': target_isolation_no_loss,
 }

@@ -990,6 +990,12 @@ def write_files(sc, out, adc_i, adc_q, valid, strobe, script, back):
                 continue
             for rec in back.records[vno]:
                 handle.write('%x %x %s\n' % (vno, rec.seq, ' '.join('%016x' % w for w in records.beats(rec))))
+    # every record that an unchecked VNO may write, found in its ring by carrier, superframe and slot
+    with open(os.path.join(out, 'candidates.txt'), 'w') as handle:
+        handle.write('MASK %s\n' % ' '.join('%016x' % m for m in META_MASK))
+        for vno in sc.unchecked:
+            for rec in back.records.get(vno, []):
+                handle.write('%x %x %s\n' % (vno, rec.seq, ' '.join('%016x' % w for w in records.beats(rec))))
     with open(os.path.join(out, 'stats.txt'), 'w') as handle:
         for v in sc.vnos:
             if v.index in sc.unchecked:
@@ -1185,6 +1191,8 @@ from . import scen_control  # noqa: E402, after the table it extends
 SCENARIOS.update(scen_control.SCENARIOS)
 from . import scen_targets  # noqa: E402
 SCENARIOS.update(scen_targets.SCENARIOS)
+from . import scen_channel  # noqa: E402
+SCENARIOS.update(scen_channel.SCENARIOS)
 
 
 def write_stages(out, back):

@@ -119,6 +119,35 @@ def correct(r_i, r_q, phase, gain, shift):
     return _sat16((d_i * gain + half) >> shift), _sat16((d_q * gain + half) >> shift)
 
 
+# PHASE TRACE
+
+def anchor_phases(header, bits, payload):
+    """Header phase and the phase of every complete pilot block of one burst, as the reader measures them.
+
+    header holds the 32 HDR symbols and payload the PAY symbols, as (i, q), and bits is the header result word.
+    """
+    block = Block()
+    for k, (i, q) in enumerate(header):
+        block.add(int(i), int(q), *known_point(KIND_HDR, k, 0, (bits >> k) & 1))
+    phases = [cordic(block.c_re, block.c_im)[0]]
+    period = SEG_SYMS + PILOT_SYMS
+    for start in range(0, len(payload) - period + 1, period):
+        block = Block()
+        for i, q in payload[start + SEG_SYMS:start + period]:
+            block.add(int(i), int(q), 1, 1)
+        phases.append(cordic(block.c_re, block.c_im)[0])
+    return phases
+
+
+def half_cycle_wraps(phases):
+    """Steps between anchors whose short way passes through half a cycle, where the 16-bit phase wraps."""
+    count = 0
+    for before, after in zip(phases, phases[1:]):
+        if not -32768 <= _signed16(before) + _signed16(after - before) <= 32767:
+            count += 1
+    return count
+
+
 # STREAM
 
 class _Burst:

@@ -41,49 +41,22 @@ def random_burst(rng, seed_name):
 
 
 # SHIP MOTION
-# Ku-band uplink at 14 GHz. Heave and roll move the antenna by up to 10 m/s along the line of sight
-# with up to 1 g, and the BUC has -75 dBc/Hz at 10 kHz on a 1/f^2 slope.
-UPLINK_HZ = 14e9
-SHIP_SPEED = 10.0
-SHIP_ACCEL = channel.GRAVITY
 TERMINAL_OFFSET_HZ = 3000.0
-BUC_DBC = -75.0
-BUC_OFFSET_HZ = 10e3
 SHIP_RATES = (0.25e6, 1e6, 3e6, 16e6)
 SHIP_SEEDS = ('heave_and_roll', 'pilot_wrap')
 WRAP_TRIES = 400
 
 
-def anchors(stream):
-    """Header phase and the phase of every complete pilot block, as trk measures them."""
-    header = [s for s in stream if s[0] == symbols.KIND_HDR]
-    _, bits, _ = hdr.decode([s[2] for s in header], [s[3] for s in header])
-    block = trk.Block()
-    for k, (_, _, i, q, _) in enumerate(header):
-        block.add(int(i), int(q), *trk.known_point(trk.KIND_HDR, k, 0, int(bits[k])))
-    phases = [trk.cordic(block.c_re, block.c_im)[0]]
-    payload = [s for s in stream if s[0] == symbols.KIND_PAY]
-    period = trk.SEG_SYMS + trk.PILOT_SYMS
-    for start in range(0, len(payload) - period + 1, period):
-        block = trk.Block()
-        for _, _, i, q, _ in payload[start + trk.SEG_SYMS:start + period]:
-            block.add(int(i), int(q), 1, 1)
-        phases.append(trk.cordic(block.c_re, block.c_im)[0])
-    return phases
-
-
-def half_cycle_crossings(phases):
-    """Steps between anchors whose short way passes through half a cycle, where the 16-bit phase wraps."""
-    count = 0
-    for before, after in zip(phases, phases[1:]):
-        step = trk._signed16(after - before)
-        if not -32768 <= trk._signed16(before) + step <= 32767:
-            count += 1
-    return count
+def wraps(stream):
+    header = [(s[2], s[3]) for s in stream if s[0] == symbols.KIND_HDR]
+    _, bits, _ = hdr.decode([i for i, _ in header], [q for _, q in header])
+    payload = [(s[2], s[3]) for s in stream if s[0] == symbols.KIND_PAY]
+    return trk.half_cycle_wraps(trk.anchor_phases(header, hdr.bits_word(bits), payload))
 
 
 def ship_burst(rng, seed_name):
-    """A burst from a moving ship: terminal offset plus Doppler, a Doppler ramp and BUC phase noise.
+    """A burst from a ship's terminal: its own offset, the Doppler shift and ramp of heave and roll, and the
+    BUC's phase noise, as the channel model sets them at 14 GHz.
 
     pilot_wrap keeps only bursts in which the residual frequency error after lre carries the pilot
     phase through half a cycle, at low Es/N0 and short preambles where that error is largest.
@@ -91,9 +64,8 @@ def ship_burst(rng, seed_name):
     for _ in range(WRAP_TRIES):
         rate = float(rng.choice(SHIP_RATES))
         offset = rng.uniform(-TERMINAL_OFFSET_HZ, TERMINAL_OFFSET_HZ)
-        doppler = channel.doppler_hz(rng.uniform(-SHIP_SPEED, SHIP_SPEED), UPLINK_HZ)
-        ramp = channel.doppler_hz(rng.uniform(-SHIP_ACCEL, SHIP_ACCEL), UPLINK_HZ)
-        noise = channel.phase_noise_per_symbol(channel.wiener_rate(BUC_DBC, BUC_OFFSET_HZ), rate)
+        doppler, ramp = channel.ship_motion(rng)
+        noise = channel.buc_phase_noise(rate)
         if seed_name == 'pilot_wrap':
             l0, esno, segments = int(rng.choice([32, 32, 64])), rng.uniform(-1, 5), int(rng.integers(4, 9))
         else:
@@ -105,7 +77,7 @@ def ship_burst(rng, seed_name):
                                drift=ramp / rate ** 2, phase=rng.uniform(0, 2 * np.pi), amplitude=amplitude,
                                esno_db=esno, phase_noise=noise)
         stream = derotated(stream)
-        if seed_name != 'pilot_wrap' or half_cycle_crossings(anchors(stream)):
+        if seed_name != 'pilot_wrap' or wraps(stream):
             return stream, mc, esno
     raise ValueError('no burst with a pilot phase wrap in %d tries' % WRAP_TRIES)
 
@@ -176,7 +148,7 @@ def build(seed_name):
         if seed_name in SHIP_SEEDS:
             stream, mc, esno = ship_burst(rng, seed_name)
             queues[car].append((stream, mc))
-            truth.append((car, esno, half_cycle_crossings(anchors(stream))))
+            truth.append((car, esno, wraps(stream)))
         else:
             queues[car].append(random_burst(rng, seed_name))
 
