@@ -41,8 +41,8 @@ def phase_noise_per_symbol(diffusion, rate):
 
 # A ship's terminal on the Ku-band uplink at 14 GHz. Heave of 2 m at a 6 s period and roll of 20 degrees at
 # 8 s with the antenna 30 m above the roll axis move it by up to 10 m/s along the line of sight with up to
-# 0.9 g, so the Doppler shift reaches 480 Hz and its ramp 410 Hz/s. The BUC has -75 dBc/Hz at 10 kHz on a
-# 1/f^2 slope.
+# 0.9 g, so the Doppler shift reaches 480 Hz and its ramp 400 Hz/s. The BUC has -75 dBc/Hz at 10 kHz on a
+# 1/f^2 slope, a Wiener process of 125 rad^2/s or 11 mrad rms per symbol at 1 Msym/s.
 KU_UPLINK_HZ = 14e9
 HEAVE_M, HEAVE_S = 2.0, 6.0
 ROLL_RAD, ROLL_S, ROLL_LEVER_M = np.radians(20.0), 8.0, 30.0

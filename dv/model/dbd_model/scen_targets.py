@@ -30,6 +30,7 @@ ESNO_A = 3.0
 ESNO_B_SHARE = 4.5
 ESNO_B_CLEAN = 9.0
 
+
 def _impairment(rng, esno):
     return channel.Impairment(esno_db=esno, freq_hz=float(rng.uniform(-3000, 3000)), phase=float(rng.uniform(0, 6.28)),
                               timing=float(rng.uniform(-0.3, 0.3)))
@@ -105,11 +106,14 @@ def _isolation(name, esno_b, windows):
     and 3,568 at B's cap of 30 (the model's decode clocks). Each A carrier sends a burst every 9,186 clocks,
     so A offers 4 x 2,418 / 9,186 = 105% of the decoder. Each B carrier sends one every 22,965 clocks, so B
     offers 4 x 3,568 / 22,965 = 62% if all its bursts reach the cap, and 4 x 844 / 22,965 = 15% if they end
-    after 6 iterations. Both must stay above half for both to stay backlogged. At the 24 Msym/s aggregate,
-    A over capacity leaves at most 7.8 Msym/s to B, and B would need about 20 iterations per codeword on
+    after 6 iterations. A VNO must offer more than half to stay backlogged. At the 24 Msym/s aggregate, A
+    over capacity leaves at most 7.8 Msym/s to B, and B would need about 20 iterations per codeword on
     average to fill its half, which no Es/N0 gives with every CRC passing. The share is therefore measured
-    with B near its own cap (target_isolation), and B's no-loss case at an Es/N0 where every codeword
-    decodes (target_isolation_no_loss)."""
+    with B mostly at its own cap (target_isolation), and B's no-loss case at an Es/N0 where every codeword
+    decodes (target_isolation_no_loss).
+
+    Both quanta are 3,568, the larger cost at a cap, so the deviation bound is 3,568 + 2,418 = 5,986 clocks
+    for A and 3,568 + 3,568 = 7,136 for B, inside the 8,000 that 10% of an 80,000-clock share allows."""
     from .scenario import Phase, Scenario, Transmit, Vno  # scenario imports this module
     rng = gen.rng_for(name + '/impairments')
     level = 2500.0
@@ -151,8 +155,9 @@ def _isolation(name, esno_b, windows):
 
 
 def target_isolation():
-    """B near its threshold with a cap of 30, so that it offers more than half the decoder and stays
-    backlogged, and every 160,000-clock window with both backlogged is measured (at least two disjoint)."""
+    """B below its threshold, where most of its codewords run to the cap of 30 and fail their CRC, so that it
+    offers more than half the decoder and stays backlogged. Every 160,000-clock window with both VNOs
+    backlogged is measured, and at least two disjoint ones must occur."""
     return _isolation('target_isolation', ESNO_B_SHARE, 2)
 
 
