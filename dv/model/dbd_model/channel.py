@@ -64,7 +64,7 @@ def buc_phase_noise(rate):
 
 
 def esno_of(amplitude, sigma, rate):
-    """Es/N0 in dB of a carrier of rms amplitude `amplitude` over a per-sample noise sigma, the inverse of amplitude_for."""
+    """Es/N0 in dB of a carrier of rms amplitude over a per-sample noise sigma, the inverse of amplitude_for."""
     return float(10.0 * np.log10(amplitude * amplitude * FS / (sigma * sigma * rate)))
 
 

@@ -9,7 +9,7 @@ TERMINAL_OFFSET_HZ = 3000.0
 
 
 def _ship(rng, rate, esno):
-    """One burst from a ship's terminal: its own offset, the Doppler shift and ramp of heave and roll, BUC phase noise."""
+    """One burst from a ship's terminal: its own offset, the Doppler of heave and roll, the BUC's phase noise."""
     doppler, ramp = channel.ship_motion(rng)
     return channel.Impairment(esno_db=esno,
                               freq_hz=float(rng.uniform(-TERMINAL_OFFSET_HZ, TERMINAL_OFFSET_HZ)) + doppler,
@@ -20,7 +20,7 @@ def _ship(rng, rate, esno):
 def pilot_wraps(back):
     """Bursts per carrier whose pilot phase passes through half a cycle, from the symbols lre sends to trk."""
     results = {}
-    for car, passed, bits, _ in back.stages['hdr_res']:
+    for car, _, bits, _ in back.stages['hdr_res']:
         results.setdefault(car, []).append(bits)
     bursts = {}
     header, payload = {}, {}
