@@ -125,3 +125,23 @@ A row whose test is not written yet says so and is also in the known-issues list
      - A count above the cap, or a cap below a count, is refused with PSLVERR.
      - btp unit seed ``count_over_cap``
 
+   * - DR-23
+     - The trk preamble, pilot, header and burst-total sums and the hdr distance count were added across their full width in one clock, against the rule that every accumulator spans at least two stages.
+     - minor
+     - Low and high halves one clock apart with the carry registered, and the distance as two half counts added a clock later. Results are unchanged.
+     - every ``unit trk`` and ``unit hdr`` seed, bit-exact to the model; top-level ``one_carrier_qpsk`` and ``mixed_rates``
+   * - DR-24
+     - ``make lint`` passed while slang printed about 400 warnings under ``-Weverything``, and whole warning classes were switched off without a reason.
+     - minor
+     - The lint target fails on any warning of Verilator ``-Wall`` or slang ``-Weverything`` on the top level and every unit file list. Waivers sit in ``rtl/dbd_lint.vlt`` and ``rtl/dbd_lint_slang.f`` with one reason each.
+     - ``make lint``
+   * - DR-25
+     - With A over capacity on four carriers, B has at most about 7.8 Msym/s of the 24 Msym/s aggregate and would need about 20 iterations per codeword to stay backlogged, so no set-up gives B a backlog and every CRC passing at once.
+     - minor
+     - Isolation is measured in two scenarios: B backlogged with its share measured, and B at its full load with nothing lost and every CRC passing, each with A's records matched one by one.
+     - top-level ``target_isolation`` and ``target_isolation_no_loss``
+   * - DR-26
+     - No test set phase noise or a Doppler ramp, so pilot tracking with unwrapping had never met a drifting phase.
+     - minor
+     - The channel model gains a ship-motion Doppler ramp and oscillator phase noise at 14 GHz, with residual frequency errors that wrap the pilot phase inside a burst.
+     - trk seeds ``heave_and_roll`` and ``pilot_wrap``; top-level ``ship_motion`` and ``ship_motion_fade``
