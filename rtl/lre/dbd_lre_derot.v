@@ -43,32 +43,50 @@ module dbd_lre_derot (
   output reg [DBD_CAR_W-1:0] lre_sym_car;
   output reg [DBD_KIND_W-1:0] lre_sym_kind;
   output reg lre_sym_last;
-  output reg signed [DBD_SAMP_W-1:0] lre_sym_i;
-  output reg signed [DBD_SAMP_W-1:0] lre_sym_q;
+  output reg [DBD_SAMP_W-1:0] lre_sym_i;
+  output reg [DBD_SAMP_W-1:0] lre_sym_q;
   output reg [1:0] lre_sym_tag;
 
   localparam SUM_W = DBD_SAMP_W + LRE_TRIG_W + 1;
   localparam ROUND_SHIFT = LRE_TRIG_W - 1;
   localparam signed [SUM_W-1:0] SAT_MAX = 32767;
   localparam signed [SUM_W-1:0] SAT_MIN = -32768;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
+  localparam ACC_HIGH_W = LRE_ACC_W - LRE_ACC_LOW_W;
+  localparam LOAD_LOW_W = LRE_ACC_LOW_W - (LRE_ACC_W - DBD_PHASE_W);
 
   // CARRIER CONTEXT
-  reg [LRE_ACC_W-1:0] phase_acc[0:DBD_NCAR-1];
+  // Each carrier's phase is kept as a low half, a high half and the low half's last carry,
+  // which the high half takes in its next update. The table index adds that carry back, so
+  // the rotation is exact and no add spans all 24 bits.
+  reg [LRE_ACC_LOW_W-1:0] phase_low[0:DBD_NCAR-1];
+  reg [ACC_HIGH_W-1:0] phase_high[0:DBD_NCAR-1];
+  reg [DBD_NCAR-1:0] phase_carry;
   reg [LRE_ACC_W-1:0] phase_step[0:DBD_NCAR-1];
   integer car;
 
   wire rotate = in_valid && (in_kind != DBD_KIND_END);
-  wire [LRE_ACC_W-1:0] phase_now = in_load ? {in_phase, {(LRE_ACC_W - DBD_PHASE_W) {1'b0}}} : phase_acc[in_car];
+  wire [LRE_ACC_LOW_W-1:0] low_now = in_load
+      ? {in_phase[LOAD_LOW_W-1:0], {(LRE_ACC_W - DBD_PHASE_W) {1'b0}}} : phase_low[in_car];
+  wire [ACC_HIGH_W-1:0] high_now = in_load
+      ? in_phase[DBD_PHASE_W-1:LOAD_LOW_W] : phase_high[in_car];
+  wire carry_now = !in_load && phase_carry[in_car];
   wire [LRE_ACC_W-1:0] step_now = in_load ? in_step : phase_step[in_car];
+  wire [LRE_ACC_LOW_W:0] low_next = {1'b0, low_now} + {1'b0, step_now[LRE_ACC_LOW_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (car = 0; car < DBD_NCAR; car = car + 1) begin
-        phase_acc[car]  <= {LRE_ACC_W{1'b0}};
+        phase_low[car]  <= {LRE_ACC_LOW_W{1'b0}};
+        phase_high[car] <= {ACC_HIGH_W{1'b0}};
         phase_step[car] <= {LRE_ACC_W{1'b0}};
       end
+      phase_carry <= {DBD_NCAR{1'b0}};
     end else if (rotate) begin
-      phase_acc[in_car]  <= phase_now + step_now;
+      phase_low[in_car] <= low_next[LRE_ACC_LOW_W-1:0];
+      phase_carry[in_car] <= low_next[LRE_ACC_LOW_W];
+      phase_high[in_car]  <= high_now + step_now[LRE_ACC_W-1:LRE_ACC_LOW_W]
+          + {{(ACC_HIGH_W - 1) {1'b0}}, carry_now};
       phase_step[in_car] <= step_now;
     end
   end
@@ -99,8 +117,8 @@ module dbd_lre_derot (
   reg [1:0] d1_tag, d2_tag, d3_tag;
   reg signed [DBD_SAMP_W-1:0] d1_i, d2_i, d3_i;
   reg signed [DBD_SAMP_W-1:0] d1_q, d2_q, d3_q;
-  wire [LRE_TAB_W-1:0] table_index = phase_now[LRE_ACC_W-1-:LRE_TAB_W]
-      + {9'd0, phase_now[LRE_ACC_W-LRE_TAB_W-1]};
+  wire [LRE_TAB_W-1:0] table_index = high_now + {{(LRE_TAB_W - 1) {1'b0}}, carry_now}
+      + {{(LRE_TAB_W - 1) {1'b0}}, low_now[LRE_ACC_LOW_W-1]};
   wire signed [LRE_TRIG_W-1:0] cosine;
   wire signed [LRE_TRIG_W-1:0] sine;
 
@@ -150,8 +168,8 @@ module dbd_lre_derot (
       .prod_im(prod_q)
   );
 
-  wire signed [SUM_W-1:0] sum_i = prod_i + (1 << (ROUND_SHIFT - 1));
-  wire signed [SUM_W-1:0] sum_q = prod_q + (1 << (ROUND_SHIFT - 1));
+  wire signed [SUM_W-1:0] sum_i = prod_i + ROUND_HALF;
+  wire signed [SUM_W-1:0] sum_q = prod_q + ROUND_HALF;
   wire signed [SUM_W-1:0] scaled_i = sum_i >>> ROUND_SHIFT;
   wire signed [SUM_W-1:0] scaled_q = sum_q >>> ROUND_SHIFT;
 
@@ -159,11 +177,11 @@ module dbd_lre_derot (
     input signed [SUM_W-1:0] value;
     begin
       if (value > SAT_MAX) begin
-        saturate = SAT_MAX[DBD_SAMP_W-1:0];
+        saturate = $signed(SAT_MAX[DBD_SAMP_W-1:0]);
       end else if (value < SAT_MIN) begin
-        saturate = SAT_MIN[DBD_SAMP_W-1:0];
+        saturate = $signed(SAT_MIN[DBD_SAMP_W-1:0]);
       end else begin
-        saturate = value[DBD_SAMP_W-1:0];
+        saturate = $signed(value[DBD_SAMP_W-1:0]);
       end
     end
   endfunction
@@ -175,11 +193,11 @@ module dbd_lre_derot (
     lre_sym_last <= d3_last;
     lre_sym_tag  <= d3_tag;
     if (d3_kind == DBD_KIND_END) begin
-      lre_sym_i <= d3_i;
-      lre_sym_q <= d3_q;
+      lre_sym_i <= $unsigned(d3_i);
+      lre_sym_q <= $unsigned(d3_q);
     end else begin
-      lre_sym_i <= saturate(scaled_i);
-      lre_sym_q <= saturate(scaled_q);
+      lre_sym_i <= $unsigned(saturate(scaled_i));
+      lre_sym_q <= $unsigned(saturate(scaled_q));
     end
   end
 

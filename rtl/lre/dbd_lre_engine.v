@@ -36,7 +36,7 @@ module dbd_lre_engine (
   output wire [LRE_BUF_AW-1:0] rd_addr_b;
   input wire [LRE_BUF_W-1:0] rd_data_b;
   output reg done;
-  output reg signed [DBD_FREQ_W-1:0] done_freq;
+  output reg [DBD_FREQ_W-1:0] done_freq;
   output reg [DBD_PHASE_W-1:0] done_phase;
 
   localparam ST_IDLE = 3'd0;
@@ -51,12 +51,19 @@ module dbd_lre_engine (
   localparam FREQ_SHIFT = 16;
   localparam FPROD_W = FREQ_SHIFT + DBD_FREQ_W;
   localparam FMULT_W = LRE_ANGLE_W + LRE_SCALE_W + 1;  // angle times scale
-  localparam PHASE_OFFSET = 1 << (LRE_ANGLE_W - 3);  // eighth of a cycle
+  localparam signed [FPROD_W-1:0] FREQ_ROUND = 1 << (FREQ_SHIFT - 1);
+  localparam [LRE_ANGLE_W-1:0] PHASE_OFFSET = 1 << (LRE_ANGLE_W - 3);  // eighth of a cycle
+  localparam [LRE_ANGLE_W-1:0] PHASE_ROUND = 8;
   localparam LANE_IDX_W = 3;
-  localparam WEIGHT_LOW_W = 7;
-  localparam WHIGH_W = LRE_LANE_W + LRE_WEIGHT_W - WEIGHT_LOW_W + 1;  // lane sum times weight bits 12:7
-  localparam WLOW_W = LRE_LANE_W + WEIGHT_LOW_W + 1;  // lane sum times weight bits 6:0
   localparam [LANE_IDX_W-1:0] LANE_LAST = {LANE_IDX_W{1'b1}};
+  localparam [DBD_L0_W:0] LANE_COUNT = LRE_LANES;
+  localparam LANE_HIGH_W = LRE_LANE_W - LRE_LANE_LOW_W;
+  localparam TERM_TOP_W = LRE_PROD_W - LRE_LANE_LOW_W;
+  localparam SUM_HIGH_W = LRE_SUM_W - LRE_SUM_LOW_W;
+  localparam WSUM_TOP_W = LRE_WSUM_W - LRE_SUM_LOW_W;
+  localparam PSUM_HIGH_W = LRE_PSUM_W - LRE_PSUM_LOW_W;
+  localparam PAIR_TOP_W = LRE_PAIR_W - LRE_PSUM_LOW_W;
+  localparam ACC_HIGH_W = LRE_ACC_W - LRE_ACC_LOW_W;
 
   reg [2:0] state;
   reg [DBD_L0_W-1:0] l0;
@@ -66,15 +73,13 @@ module dbd_lre_engine (
   // ISSUE COUNTERS
   reg [DBD_L0_W-1:0] group_m0;
   reg [DBD_L0_W-1:0] index_k;
-  reg [LRE_ACC_W-1:0] phase_even;
-  reg [LRE_ACC_W-1:0] phase_odd;
   reg [LRE_ACC_W-1:0] phase_step2;
 
   wire corr_issue = (state == ST_CORR);
   wire phase_issue = (state == ST_PHASE);
   wire [DBD_L0_W-1:0] corr_step = index_k - group_m0;
   wire corr_group_end = (index_k == l0 - 1'b1);
-  wire corr_all_end = corr_group_end && ({1'b0, group_m0} + LRE_LANES > {1'b0, lags});
+  wire corr_all_end = corr_group_end && ({1'b0, group_m0} + LANE_COUNT > {2'b00, lags});
   wire phase_end = (index_k == l0 - 7'd2);
 
   assign busy = (state != ST_IDLE);
@@ -85,11 +90,11 @@ module dbd_lre_engine (
 
   // PIPELINE FLAGS
   reg c1_valid, c2_valid, c3_valid, c4_valid, c5_valid, c6_valid;
-  reg c1_first, c2_first, c3_first, c4_first;
+  reg c1_first, c2_first, c3_first, c4_first, c5_first;
   reg c1_last, c2_last, c3_last, c4_last, c5_last, c6_last;
   reg [DBD_L0_W-1:0] c1_m0, c2_m0, c3_m0, c4_m0, c5_m0;
   reg [DBD_L0_W-1:0] c1_step;
-  reg p1_valid, p2_valid, p3_valid, p4_valid, p5_valid;
+  reg p1_valid, p2_valid, p3_valid, p4_valid, p5_valid, p6_valid, p7_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,6 +109,8 @@ module dbd_lre_engine (
       p3_valid <= 1'b0;
       p4_valid <= 1'b0;
       p5_valid <= 1'b0;
+      p6_valid <= 1'b0;
+      p7_valid <= 1'b0;
     end else begin
       c1_valid <= corr_issue;
       c2_valid <= c1_valid;
@@ -116,6 +123,8 @@ module dbd_lre_engine (
       p3_valid <= p2_valid;
       p4_valid <= p3_valid;
       p5_valid <= p4_valid;
+      p6_valid <= p5_valid;
+      p7_valid <= p6_valid;
     end
   end
 
@@ -133,6 +142,7 @@ module dbd_lre_engine (
     c4_first <= c3_first;
     c4_last  <= c3_last;
     c4_m0    <= c3_m0;
+    c5_first <= c4_first;
     c5_last  <= c4_last;
     c5_m0    <= c4_m0;
     c6_last  <= c5_last;
@@ -184,7 +194,8 @@ module dbd_lre_engine (
       end
     end
     for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
-      c2_enable[lane] <= ({25'd0, c1_step} >= lane) && ({25'd0, c1_m0} + lane <= {26'd0, lags});
+      c2_enable[lane] <= (c1_step >= {4'd0, lane[LANE_IDX_W-1:0]})
+          && ({1'b0, c1_m0} + {5'd0, lane[LANE_IDX_W-1:0]} <= {2'b00, lags});
     end
   end
 
@@ -195,13 +206,6 @@ module dbd_lre_engine (
   reg [LRE_LANES-1:0] c4_enable;
   reg signed [LRE_PROD_W-1:0] term_re[0:LRE_LANES-1];
   reg signed [LRE_PROD_W-1:0] term_im[0:LRE_LANES-1];
-  reg signed [LRE_LANE_W-1:0] lane_re[0:LRE_LANES-1];
-  reg signed [LRE_LANE_W-1:0] lane_im[0:LRE_LANES-1];
-  reg signed [LRE_LANE_W-1:0] hold_re[0:LRE_LANES-1];
-  reg signed [LRE_LANE_W-1:0] hold_im[0:LRE_LANES-1];
-  reg [DBD_L0_W-1:0] hold_m0;
-  reg signed [LRE_LANE_W-1:0] lane_next_re[0:LRE_LANES-1];
-  reg signed [LRE_LANE_W-1:0] lane_next_im[0:LRE_LANES-1];
   genvar g;
 
   generate
@@ -235,39 +239,81 @@ module dbd_lre_engine (
         term_im[lane] <= {LRE_PROD_W{1'b0}};
       end
     end
-
-    // lane accumulators, copied out at the end of each group
-    if (c5_valid) begin
-      for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
-        if (c5_last) begin
-          hold_re[lane] <= lane_next_re[lane];
-          hold_im[lane] <= lane_next_im[lane];
-        end
-      end
-      if (c5_last) begin
-        hold_m0 <= c5_m0;
-      end
-    end
-
-    // The clear for a new group is applied one clock ahead, so the group flag does not sit
-    // in front of the lane adders.
-    for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
-      if (c4_valid && c4_first) begin
-        lane_re[lane] <= {LRE_LANE_W{1'b0}};
-        lane_im[lane] <= {LRE_LANE_W{1'b0}};
-      end else if (c5_valid) begin
-        lane_re[lane] <= lane_next_re[lane];
-        lane_im[lane] <= lane_next_im[lane];
-      end
-    end
   end
+
+  // LANE ACCUMULATORS
+  // Each lane sum is added in two halves one clock apart. The low half takes the term in c5,
+  // and the high half takes the term's top bits and the low half's carry in c6.
+  reg [LRE_LANE_LOW_W-1:0] lane_low_re[0:LRE_LANES-1];
+  reg [LRE_LANE_LOW_W-1:0] lane_low_im[0:LRE_LANES-1];
+  reg [LANE_HIGH_W-1:0] lane_high_re[0:LRE_LANES-1];
+  reg [LANE_HIGH_W-1:0] lane_high_im[0:LRE_LANES-1];
+  reg [LRE_LANES-1:0] lane_carry_re;
+  reg [LRE_LANES-1:0] lane_carry_im;
+  reg [TERM_TOP_W-1:0] term_top_re[0:LRE_LANES-1];
+  reg [TERM_TOP_W-1:0] term_top_im[0:LRE_LANES-1];
+  reg [LRE_LANE_LOW_W:0] lane_low_next_re[0:LRE_LANES-1];  // with carry out
+  reg [LRE_LANE_LOW_W:0] lane_low_next_im[0:LRE_LANES-1];
+  reg [LANE_HIGH_W-1:0] lane_high_next_re[0:LRE_LANES-1];
+  reg [LANE_HIGH_W-1:0] lane_high_next_im[0:LRE_LANES-1];
+  reg [LRE_LANE_LOW_W-1:0] hold_low_re[0:LRE_LANES-1];
+  reg [LRE_LANE_LOW_W-1:0] hold_low_im[0:LRE_LANES-1];
+  reg [LANE_HIGH_W-1:0] hold_high_re[0:LRE_LANES-1];
+  reg [LANE_HIGH_W-1:0] hold_high_im[0:LRE_LANES-1];
+  reg [DBD_L0_W-1:0] hold_m0;
 
   always @(*) begin
     for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
-      lane_next_re[lane] = lane_re[lane]
-          + {{(LRE_LANE_W - LRE_PROD_W) {term_re[lane][LRE_PROD_W-1]}}, term_re[lane]};
-      lane_next_im[lane] = lane_im[lane]
-          + {{(LRE_LANE_W - LRE_PROD_W) {term_im[lane][LRE_PROD_W-1]}}, term_im[lane]};
+      lane_low_next_re[lane] = {1'b0, lane_low_re[lane]}
+          + {1'b0, term_re[lane][LRE_LANE_LOW_W-1:0]};
+      lane_low_next_im[lane] = {1'b0, lane_low_im[lane]}
+          + {1'b0, term_im[lane][LRE_LANE_LOW_W-1:0]};
+      lane_high_next_re[lane] = lane_high_re[lane]
+          + {{(LANE_HIGH_W - TERM_TOP_W) {term_top_re[lane][TERM_TOP_W-1]}}, term_top_re[lane]}
+          + {{(LANE_HIGH_W - 1) {1'b0}}, lane_carry_re[lane]};
+      lane_high_next_im[lane] = lane_high_im[lane]
+          + {{(LANE_HIGH_W - TERM_TOP_W) {term_top_im[lane][TERM_TOP_W-1]}}, term_top_im[lane]}
+          + {{(LANE_HIGH_W - 1) {1'b0}}, lane_carry_im[lane]};
+    end
+  end
+
+  // The clear for a new group is applied one clock ahead of its first add, so the group flag
+  // does not sit in front of the adders. The sums of the group before are copied out as
+  // they complete, low half in c5 and high half in c6.
+  always @(posedge clk) begin
+    for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
+      if (c4_valid && c4_first) begin
+        lane_low_re[lane] <= {LRE_LANE_LOW_W{1'b0}};
+        lane_low_im[lane] <= {LRE_LANE_LOW_W{1'b0}};
+      end else if (c5_valid) begin
+        lane_low_re[lane] <= lane_low_next_re[lane][LRE_LANE_LOW_W-1:0];
+        lane_low_im[lane] <= lane_low_next_im[lane][LRE_LANE_LOW_W-1:0];
+      end
+      if (c5_valid) begin
+        lane_carry_re[lane] <= lane_low_next_re[lane][LRE_LANE_LOW_W];
+        lane_carry_im[lane] <= lane_low_next_im[lane][LRE_LANE_LOW_W];
+        term_top_re[lane]   <= term_re[lane][LRE_PROD_W-1:LRE_LANE_LOW_W];
+        term_top_im[lane]   <= term_im[lane][LRE_PROD_W-1:LRE_LANE_LOW_W];
+      end
+      if (c5_valid && c5_first) begin
+        lane_high_re[lane] <= {LANE_HIGH_W{1'b0}};
+        lane_high_im[lane] <= {LANE_HIGH_W{1'b0}};
+      end else if (c6_valid) begin
+        lane_high_re[lane] <= lane_high_next_re[lane];
+        lane_high_im[lane] <= lane_high_next_im[lane];
+      end
+
+      if (c5_valid && c5_last) begin
+        hold_low_re[lane] <= lane_low_next_re[lane][LRE_LANE_LOW_W-1:0];
+        hold_low_im[lane] <= lane_low_next_im[lane][LRE_LANE_LOW_W-1:0];
+      end
+      if (c6_valid && c6_last) begin
+        hold_high_re[lane] <= lane_high_next_re[lane];
+        hold_high_im[lane] <= lane_high_next_im[lane];
+      end
+    end
+    if (c5_valid && c5_last) begin
+      hold_m0 <= c5_m0;
     end
   end
 
@@ -277,17 +323,12 @@ module dbd_lre_engine (
   reg w1_valid;
   reg w2_valid;
   reg w3_valid;
+  reg w4_valid;
   reg signed [LRE_LANE_W-1:0] w1_re;
   reg signed [LRE_LANE_W-1:0] w1_im;
   reg [LRE_WEIGHT_W-1:0] w1_weight;
-  reg signed [WHIGH_W-1:0] w2_re_high;
-  reg signed [WLOW_W-1:0] w2_re_low;
-  reg signed [WHIGH_W-1:0] w2_im_high;
-  reg signed [WLOW_W-1:0] w2_im_low;
-  reg signed [LRE_WSUM_W-1:0] w3_re;
-  reg signed [LRE_WSUM_W-1:0] w3_im;
-  reg signed [LRE_SUM_W-1:0] sum_re;
-  reg signed [LRE_SUM_W-1:0] sum_im;
+  wire signed [LRE_WSUM_W-1:0] w3_re;
+  wire signed [LRE_WSUM_W-1:0] w3_im;
 
   wire [DBD_L0_W:0] weigh_m = {1'b0, hold_m0} + {5'd0, weigh_lane};
   wire weigh_in_range = (weigh_m <= {2'b00, lags});
@@ -306,6 +347,7 @@ module dbd_lre_engine (
       w1_valid     <= 1'b0;
       w2_valid     <= 1'b0;
       w3_valid     <= 1'b0;
+      w4_valid     <= 1'b0;
     end else begin
       if (c6_valid && c6_last) begin
         weigh_active <= 1'b1;
@@ -319,34 +361,95 @@ module dbd_lre_engine (
       w1_valid <= weigh_active && weigh_in_range;
       w2_valid <= w1_valid;
       w3_valid <= w2_valid;
+      w4_valid <= w3_valid;
     end
   end
 
-  // Lane sum times weight over two clocks, split on the halves of the weight
   always @(posedge clk) begin
-    w2_re_high <= w1_re * $signed({1'b0, w1_weight[LRE_WEIGHT_W-1:WEIGHT_LOW_W]});
-    w2_re_low <= w1_re * $signed({1'b0, w1_weight[WEIGHT_LOW_W-1:0]});
-    w2_im_high <= w1_im * $signed({1'b0, w1_weight[LRE_WEIGHT_W-1:WEIGHT_LOW_W]});
-    w2_im_low <= w1_im * $signed({1'b0, w1_weight[WEIGHT_LOW_W-1:0]});
-    w3_re      <= ({{(LRE_WSUM_W - WHIGH_W) {w2_re_high[WHIGH_W-1]}}, w2_re_high} <<< WEIGHT_LOW_W)
-        + {{(LRE_WSUM_W - WLOW_W) {w2_re_low[WLOW_W-1]}}, w2_re_low};
-    w3_im      <= ({{(LRE_WSUM_W - WHIGH_W) {w2_im_high[WHIGH_W-1]}}, w2_im_high} <<< WEIGHT_LOW_W)
-        + {{(LRE_WSUM_W - WLOW_W) {w2_im_low[WLOW_W-1]}}, w2_im_low};
-  end
-
-
-  always @(posedge clk) begin
-    w1_re     <= hold_re[weigh_lane];
-    w1_im     <= hold_im[weigh_lane];
+    w1_re     <= $signed({hold_high_re[weigh_lane], hold_low_re[weigh_lane]});
+    w1_im     <= $signed({hold_high_im[weigh_lane], hold_low_im[weigh_lane]});
     w1_weight <= weight_value;
+  end
+
+  // Lane sum times weight, over the two stages of the shared multiplier
+  dbd_mult #(
+      .A_W(LRE_LANE_W),
+      .B_W(LRE_WEIGHT_W + 1)
+  ) u_weigh_re (
+      .clk    (clk),
+      .a      (w1_re),
+      .b      ($signed({1'b0, w1_weight})),
+      .product(w3_re)
+  );
+
+  dbd_mult #(
+      .A_W(LRE_LANE_W),
+      .B_W(LRE_WEIGHT_W + 1)
+  ) u_weigh_im (
+      .clk    (clk),
+      .a      (w1_im),
+      .b      ($signed({1'b0, w1_weight})),
+      .product(w3_im)
+  );
+
+  // WEIGHTED SUM
+  // S is added in two halves one clock apart, the high half in w4.
+  reg [LRE_SUM_LOW_W-1:0] sum_low_re;
+  reg [LRE_SUM_LOW_W-1:0] sum_low_im;
+  reg [SUM_HIGH_W-1:0] sum_high_re;
+  reg [SUM_HIGH_W-1:0] sum_high_im;
+  reg sum_carry_re;
+  reg sum_carry_im;
+  reg [WSUM_TOP_W-1:0] w4_top_re;
+  reg [WSUM_TOP_W-1:0] w4_top_im;
+
+  wire [LRE_SUM_LOW_W:0] sum_low_next_re = {1'b0, sum_low_re} + {1'b0, w3_re[LRE_SUM_LOW_W-1:0]};
+  wire [LRE_SUM_LOW_W:0] sum_low_next_im = {1'b0, sum_low_im} + {1'b0, w3_im[LRE_SUM_LOW_W-1:0]};
+  wire [SUM_HIGH_W-1:0] sum_high_next_re = sum_high_re
+      + {{(SUM_HIGH_W - WSUM_TOP_W) {w4_top_re[WSUM_TOP_W-1]}}, w4_top_re}
+      + {{(SUM_HIGH_W - 1) {1'b0}}, sum_carry_re};
+  wire [SUM_HIGH_W-1:0] sum_high_next_im = sum_high_im
+      + {{(SUM_HIGH_W - WSUM_TOP_W) {w4_top_im[WSUM_TOP_W-1]}}, w4_top_im}
+      + {{(SUM_HIGH_W - 1) {1'b0}}, sum_carry_im};
+
+  always @(posedge clk) begin
     if (state == ST_IDLE) begin
-      sum_re <= {LRE_SUM_W{1'b0}};
-      sum_im <= {LRE_SUM_W{1'b0}};
-    end else if (w3_valid) begin
-      sum_re <= sum_re + {{(LRE_SUM_W - LRE_WSUM_W) {w3_re[LRE_WSUM_W-1]}}, w3_re};
-      sum_im <= sum_im + {{(LRE_SUM_W - LRE_WSUM_W) {w3_im[LRE_WSUM_W-1]}}, w3_im};
+      sum_low_re  <= {LRE_SUM_LOW_W{1'b0}};
+      sum_low_im  <= {LRE_SUM_LOW_W{1'b0}};
+      sum_high_re <= {SUM_HIGH_W{1'b0}};
+      sum_high_im <= {SUM_HIGH_W{1'b0}};
+    end else begin
+      if (w3_valid) begin
+        sum_low_re <= sum_low_next_re[LRE_SUM_LOW_W-1:0];
+        sum_low_im <= sum_low_next_im[LRE_SUM_LOW_W-1:0];
+      end
+      if (w4_valid) begin
+        sum_high_re <= sum_high_next_re;
+        sum_high_im <= sum_high_next_im;
+      end
+    end
+    if (w3_valid) begin
+      sum_carry_re <= sum_low_next_re[LRE_SUM_LOW_W];
+      sum_carry_im <= sum_low_next_im[LRE_SUM_LOW_W];
+      w4_top_re    <= w3_re[LRE_WSUM_W-1:LRE_SUM_LOW_W];
+      w4_top_im    <= w3_im[LRE_WSUM_W-1:LRE_SUM_LOW_W];
     end
   end
+
+  // PHASE PASS ACCUMULATORS
+  // The phases k F of the even and odd reads are kept as a low half, a high half and the low
+  // half's last carry, which the high half takes in its next update. The table index adds
+  // that carry back, so every result is exact and no add spans all 24 bits.
+  reg [LRE_ACC_LOW_W-1:0] even_low;
+  reg [LRE_ACC_LOW_W-1:0] odd_low;
+  reg [ACC_HIGH_W-1:0] even_high;
+  reg [ACC_HIGH_W-1:0] odd_high;
+  reg even_carry;
+  reg odd_carry;
+
+  wire [LRE_ACC_LOW_W:0] even_low_next = {1'b0, even_low} + {1'b0, phase_step2[LRE_ACC_LOW_W-1:0]};
+  wire [LRE_ACC_LOW_W:0] odd_low_next = {1'b0, odd_low} + {1'b0, phase_step2[LRE_ACC_LOW_W-1:0]};
+  wire [ACC_HIGH_W-1:0] step2_high = phase_step2[LRE_ACC_W-1:LRE_ACC_LOW_W];
 
   // PHASE PASS TABLES
   reg [LRE_TAB_W-1:0] table_even;
@@ -357,8 +460,10 @@ module dbd_lre_engine (
   wire signed [LRE_TRIG_W-1:0] sin_odd;
 
   always @(posedge clk) begin
-    table_even <= phase_even[LRE_ACC_W-1-:LRE_TAB_W] + {9'd0, phase_even[LRE_ACC_W-LRE_TAB_W-1]};
-    table_odd  <= phase_odd[LRE_ACC_W-1-:LRE_TAB_W] + {9'd0, phase_odd[LRE_ACC_W-LRE_TAB_W-1]};
+    table_even <= even_high + {{(LRE_TAB_W - 1) {1'b0}}, even_carry}
+        + {{(LRE_TAB_W - 1) {1'b0}}, even_low[LRE_ACC_LOW_W-1]};
+    table_odd <= odd_high + {{(LRE_TAB_W - 1) {1'b0}}, odd_carry}
+        + {{(LRE_TAB_W - 1) {1'b0}}, odd_low[LRE_ACC_LOW_W-1]};
   end
 
   dbd_lre_sincos u_sincos_even (
@@ -381,8 +486,12 @@ module dbd_lre_engine (
   wire signed [LRE_PTERM_W-1:0] odd_prod_re;
   wire signed [LRE_PTERM_W-1:0] odd_prod_im;
   reg signed [LRE_PTERM_W-1:0] even_re, even_im, odd_re, odd_im;
-  reg signed [LRE_PSUM_W-1:0] psum_re;
-  reg signed [LRE_PSUM_W-1:0] psum_im;
+  reg signed  [LRE_PAIR_W-1:0] pair_re;
+  reg signed  [LRE_PAIR_W-1:0] pair_im;
+  wire signed [LRE_PAIR_W-1:0] even_wide_re = $signed({even_re[LRE_PTERM_W-1], even_re});
+  wire signed [LRE_PAIR_W-1:0] even_wide_im = $signed({even_im[LRE_PTERM_W-1], even_im});
+  wire signed [LRE_PAIR_W-1:0] odd_wide_re = $signed({odd_re[LRE_PTERM_W-1], odd_re});
+  wire signed [LRE_PAIR_W-1:0] odd_wide_im = $signed({odd_im[LRE_PTERM_W-1], odd_im});
 
   dbd_lre_conj_mult #(
       .A_W  (LRE_WQ_W),
@@ -417,15 +526,53 @@ module dbd_lre_engine (
     even_im <= even_prod_im;
     odd_re  <= odd_prod_re;
     odd_im  <= odd_prod_im;
+    pair_re <= even_wide_re + odd_wide_re;
+    pair_im <= even_wide_im + odd_wide_im;
+  end
 
+  // PHASE SUM
+  // P is added in two halves one clock apart, the low half in p6 and the high half in p7.
+  reg [LRE_PSUM_LOW_W-1:0] psum_low_re;
+  reg [LRE_PSUM_LOW_W-1:0] psum_low_im;
+  reg [PSUM_HIGH_W-1:0] psum_high_re;
+  reg [PSUM_HIGH_W-1:0] psum_high_im;
+  reg psum_carry_re;
+  reg psum_carry_im;
+  reg [PAIR_TOP_W-1:0] pair_top_re;
+  reg [PAIR_TOP_W-1:0] pair_top_im;
+
+  wire [LRE_PSUM_LOW_W:0] psum_low_next_re = {1'b0, psum_low_re}
+      + {1'b0, pair_re[LRE_PSUM_LOW_W-1:0]};
+  wire [LRE_PSUM_LOW_W:0] psum_low_next_im = {1'b0, psum_low_im}
+      + {1'b0, pair_im[LRE_PSUM_LOW_W-1:0]};
+  wire [PSUM_HIGH_W-1:0] psum_high_next_re = psum_high_re
+      + {{(PSUM_HIGH_W - PAIR_TOP_W) {pair_top_re[PAIR_TOP_W-1]}}, pair_top_re}
+      + {{(PSUM_HIGH_W - 1) {1'b0}}, psum_carry_re};
+  wire [PSUM_HIGH_W-1:0] psum_high_next_im = psum_high_im
+      + {{(PSUM_HIGH_W - PAIR_TOP_W) {pair_top_im[PAIR_TOP_W-1]}}, pair_top_im}
+      + {{(PSUM_HIGH_W - 1) {1'b0}}, psum_carry_im};
+
+  always @(posedge clk) begin
     if (state == ST_IDLE) begin
-      psum_re <= {LRE_PSUM_W{1'b0}};
-      psum_im <= {LRE_PSUM_W{1'b0}};
-    end else if (p5_valid) begin
-      psum_re <= psum_re + {{(LRE_PSUM_W - LRE_PTERM_W) {even_re[LRE_PTERM_W-1]}}, even_re}
-          + {{(LRE_PSUM_W - LRE_PTERM_W) {odd_re[LRE_PTERM_W-1]}}, odd_re};
-      psum_im <= psum_im + {{(LRE_PSUM_W - LRE_PTERM_W) {even_im[LRE_PTERM_W-1]}}, even_im}
-          + {{(LRE_PSUM_W - LRE_PTERM_W) {odd_im[LRE_PTERM_W-1]}}, odd_im};
+      psum_low_re  <= {LRE_PSUM_LOW_W{1'b0}};
+      psum_low_im  <= {LRE_PSUM_LOW_W{1'b0}};
+      psum_high_re <= {PSUM_HIGH_W{1'b0}};
+      psum_high_im <= {PSUM_HIGH_W{1'b0}};
+    end else begin
+      if (p6_valid) begin
+        psum_low_re <= psum_low_next_re[LRE_PSUM_LOW_W-1:0];
+        psum_low_im <= psum_low_next_im[LRE_PSUM_LOW_W-1:0];
+      end
+      if (p7_valid) begin
+        psum_high_re <= psum_high_next_re;
+        psum_high_im <= psum_high_next_im;
+      end
+    end
+    if (p6_valid) begin
+      psum_carry_re <= psum_low_next_re[LRE_PSUM_LOW_W];
+      psum_carry_im <= psum_low_next_im[LRE_PSUM_LOW_W];
+      pair_top_re   <= pair_re[LRE_PAIR_W-1:LRE_PSUM_LOW_W];
+      pair_top_im   <= pair_im[LRE_PAIR_W-1:LRE_PSUM_LOW_W];
     end
   end
 
@@ -438,14 +585,18 @@ module dbd_lre_engine (
   reg scale_phase;
   reg signed [LRE_CORDIC_IN_W-1:0] cordic_x;
   reg signed [LRE_CORDIC_IN_W-1:0] cordic_y;
+  wire [LRE_PSUM_W-1:0] psum_re = {psum_high_re, psum_low_re};
+  wire [LRE_PSUM_W-1:0] psum_im = {psum_high_im, psum_low_im};
+  wire [LRE_SUM_W-1:0] sum_re = {sum_high_re, sum_low_re};
+  wire [LRE_SUM_W-1:0] sum_im = {sum_high_im, sum_low_im};
 
   always @(*) begin
     if (state == ST_PHASE_DRAIN || state == ST_PHASE_ANGLE) begin
-      cordic_x = {{(LRE_CORDIC_IN_W - LRE_PSUM_W) {psum_re[LRE_PSUM_W-1]}}, psum_re};
-      cordic_y = {{(LRE_CORDIC_IN_W - LRE_PSUM_W) {psum_im[LRE_PSUM_W-1]}}, psum_im};
+      cordic_x = $signed({{(LRE_CORDIC_IN_W - LRE_PSUM_W) {psum_re[LRE_PSUM_W-1]}}, psum_re});
+      cordic_y = $signed({{(LRE_CORDIC_IN_W - LRE_PSUM_W) {psum_im[LRE_PSUM_W-1]}}, psum_im});
     end else begin
-      cordic_x = sum_re;
-      cordic_y = sum_im;
+      cordic_x = $signed(sum_re);
+      cordic_y = $signed(sum_im);
     end
   end
 
@@ -484,14 +635,16 @@ module dbd_lre_engine (
 
   // Rounding bits below the result are dropped after the add.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [FPROD_W-1:0] freq_rounded =
-      {{(FPROD_W - FMULT_W) {freq_product[FMULT_W-1]}}, freq_product} + (1 << (FREQ_SHIFT - 1));
-  wire [LRE_ANGLE_W-1:0] phase_rounded = cordic_angle - PHASE_OFFSET + 20'd8;
+  wire signed [FPROD_W-1:0] freq_rounded = $signed(
+      {{(FPROD_W - FMULT_W) {freq_product[FMULT_W-1]}}, freq_product}
+  ) + FREQ_ROUND;
+  wire [LRE_ANGLE_W-1:0] phase_rounded = $unsigned(cordic_angle) - PHASE_OFFSET + PHASE_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire corr_drained = !(c1_valid || c2_valid || c3_valid || c4_valid || c5_valid || c6_valid
-      || weigh_active || w1_valid || w2_valid || w3_valid);
-  wire phase_drained = !(p1_valid || p2_valid || p3_valid || p4_valid || p5_valid);
+      || weigh_active || w1_valid || w2_valid || w3_valid || w4_valid);
+  wire phase_drained = !(p1_valid || p2_valid || p3_valid || p4_valid || p5_valid || p6_valid
+      || p7_valid);
 
   // SEQUENCE
   always @(posedge clk or negedge rst_n) begin
@@ -523,8 +676,8 @@ module dbd_lre_engine (
           if (corr_all_end) begin
             state <= ST_CORR_DRAIN;
           end else if (corr_group_end) begin
-            group_m0 <= group_m0 + LRE_LANES;
-            index_k  <= group_m0 + LRE_LANES;
+            group_m0 <= group_m0 + LANE_COUNT[DBD_L0_W-1:0];
+            index_k  <= group_m0 + LANE_COUNT[DBD_L0_W-1:0];
           end else begin
             index_k <= index_k + 1'b1;
           end
@@ -575,13 +728,21 @@ module dbd_lre_engine (
   always @(posedge clk) begin
     if (state == ST_FREQ_SCALE && scale_phase) begin
       done_freq   <= freq_rounded[FPROD_W-1:FREQ_SHIFT];
-      phase_even  <= {LRE_ACC_W{1'b0}};
-      phase_odd   <= freq_rounded[FPROD_W-1:FREQ_SHIFT];
+      even_low    <= {LRE_ACC_LOW_W{1'b0}};
+      even_high   <= {ACC_HIGH_W{1'b0}};
+      even_carry  <= 1'b0;
+      odd_low     <= freq_rounded[FREQ_SHIFT+LRE_ACC_LOW_W-1:FREQ_SHIFT];
+      odd_high    <= freq_rounded[FPROD_W-1:FREQ_SHIFT+LRE_ACC_LOW_W];
+      odd_carry   <= 1'b0;
       phase_step2 <= {freq_rounded[FPROD_W-2:FREQ_SHIFT], 1'b0};
     end
     if (state == ST_PHASE) begin
-      phase_even <= phase_even + phase_step2;
-      phase_odd  <= phase_odd + phase_step2;
+      even_low   <= even_low_next[LRE_ACC_LOW_W-1:0];
+      even_carry <= even_low_next[LRE_ACC_LOW_W];
+      even_high  <= even_high + step2_high + {{(ACC_HIGH_W - 1) {1'b0}}, even_carry};
+      odd_low    <= odd_low_next[LRE_ACC_LOW_W-1:0];
+      odd_carry  <= odd_low_next[LRE_ACC_LOW_W];
+      odd_high   <= odd_high + step2_high + {{(ACC_HIGH_W - 1) {1'b0}}, odd_carry};
     end
     if (state == ST_PHASE_ANGLE && cordic_done) begin
       done_phase <= phase_rounded[LRE_ANGLE_W-1:LRE_ANGLE_W-DBD_PHASE_W];
