@@ -62,9 +62,12 @@ module dbd_lre_conj_mult #(
   );
 
   // SUMS
-  assign prod_re = {{(SUM_W - PROD_W) {re_re[PROD_W-1]}}, re_re}
-      + {{(SUM_W - PROD_W) {im_im[PROD_W-1]}}, im_im};
-  assign prod_im = {{(SUM_W - PROD_W) {im_re[PROD_W-1]}}, im_re}
-      - {{(SUM_W - PROD_W) {re_im[PROD_W-1]}}, re_im};
+  wire signed [SUM_W-1:0] re_re_wide = $signed({{(SUM_W - PROD_W) {re_re[PROD_W-1]}}, re_re});
+  wire signed [SUM_W-1:0] im_im_wide = $signed({{(SUM_W - PROD_W) {im_im[PROD_W-1]}}, im_im});
+  wire signed [SUM_W-1:0] im_re_wide = $signed({{(SUM_W - PROD_W) {im_re[PROD_W-1]}}, im_re});
+  wire signed [SUM_W-1:0] re_im_wide = $signed({{(SUM_W - PROD_W) {re_im[PROD_W-1]}}, re_im});
+
+  assign prod_re = re_re_wide + im_im_wide;
+  assign prod_im = im_re_wide - re_im_wide;
 
 endmodule

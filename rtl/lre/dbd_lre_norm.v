@@ -21,8 +21,8 @@ module dbd_lre_norm (
   localparam ROUND_SHIFT = 6;
 
   wire [1:0] tag = word[33:32];
-  wire signed [RAW_W-1:0] in_i = {word[15], word[15:0]};
-  wire signed [RAW_W-1:0] in_q = {word[31], word[31:16]};
+  wire signed [RAW_W-1:0] in_i = $signed({word[15], word[15:0]});
+  wire signed [RAW_W-1:0] in_q = $signed({word[31], word[31:16]});
 
   // UW REMOVAL, w = r (-j)^g
   reg signed [RAW_W-1:0] raw_re;
@@ -50,8 +50,10 @@ module dbd_lre_norm (
   end
 
   // BLOCK SCALING
-  wire signed [SHIFTED_W-1:0] shifted_re = {{(SHIFTED_W - RAW_W) {raw_re[RAW_W-1]}}, raw_re} <<< exponent;
-  wire signed [SHIFTED_W-1:0] shifted_im = {{(SHIFTED_W - RAW_W) {raw_im[RAW_W-1]}}, raw_im} <<< exponent;
+  wire signed [SHIFTED_W-1:0] wide_re = $signed({{(SHIFTED_W - RAW_W) {raw_re[RAW_W-1]}}, raw_re});
+  wire signed [SHIFTED_W-1:0] wide_im = $signed({{(SHIFTED_W - RAW_W) {raw_im[RAW_W-1]}}, raw_im});
+  wire signed [SHIFTED_W-1:0] shifted_re = wide_re <<< exponent;
+  wire signed [SHIFTED_W-1:0] shifted_im = wide_im <<< exponent;
   wire signed [SHIFTED_W-1:0] rounded_re = (shifted_re + 32'sd32) >>> ROUND_SHIFT;
   wire signed [SHIFTED_W-1:0] rounded_im = (shifted_im + 32'sd32) >>> ROUND_SHIFT;
 
@@ -63,7 +65,7 @@ module dbd_lre_norm (
       end else if (value < -LRE_WQ_MAX) begin
         clamp = -LRE_WQ_MAX;
       end else begin
-        clamp = value[LRE_WQ_W-1:0];
+        clamp = $signed(value[LRE_WQ_W-1:0]);
       end
     end
   endfunction
