@@ -17,18 +17,22 @@ module dbd_lre_sva (
     input logic [6:0] fill_count,
     input logic       fwd_push,
     input logic       fwd_pop,
-    input logic [7:0] fwd_level,
+    input logic [8:0] fwd_level,
     input logic       replay_valid,
     input logic       fwd_valid,
+    input logic [2:0] send_state,
+    input logic       replay_active,
+    input logic       replay_start,
     input logic       engine_start,
     input logic       engine_busy
 );
 
   `include "dbd_defs.vh"
+  `include "dbd_lre_defs.vh"
 
-  localparam FWD_DEPTH = 128;
   localparam BUF_FREE = 3'd0;
   localparam BUF_FILL = 3'd1;
+  localparam BUF_SENDQ = 3'd4;
   localparam EST_TO_PRE = 6;
 
   default clocking cb @(posedge clk);
@@ -57,11 +61,36 @@ module dbd_lre_sva (
 
   // FORWARD QUEUE
   a_queue_no_overflow :
-  assert property (fwd_push && !fwd_pop |-> fwd_level < FWD_DEPTH);
+  assert property (fwd_push && !fwd_pop |-> fwd_level < LRE_FWD_DEPTH);
+
+  // Only replay clocks hold the queue, and each preamble's replay is paid for by its own run,
+  // during which det sends nothing else. Two buffers give the peak.
+  a_queue_peak :
+  assert property (fwd_level <= LRE_FWD_PEAK);
   a_queue_no_underflow :
   assert property (fwd_pop |-> fwd_level != 0);
   a_merge_exclusive :
   assert property (!(replay_valid && fwd_valid));
+
+  // REPLAY WAIT
+  // A ready replay waits only for the symbols queued ahead of its run, one clock each.
+  int replay_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_wait <= 0;
+    end else if (send_state == BUF_SENDQ && !replay_active && !replay_start) begin
+      replay_wait <= replay_wait + 1;
+    end else begin
+      replay_wait <= 0;
+    end
+  end
+
+  a_replay_wait_bound :
+  assert property (replay_wait <= LRE_FWD_PEAK);
+
+  c_replay_waits :
+  cover property (send_state == BUF_SENDQ && !replay_active && !replay_start);
 
   // ENGINE
   a_engine_start_idle :
@@ -103,6 +132,8 @@ module dbd_lre_sva (
 
   c_replay_meets_queue :
   cover property (replay_valid && fwd_level != 0);
+  c_queue_past_half :
+  cover property (fwd_level > LRE_FWD_DEPTH / 2);
 
 endmodule
 
@@ -127,6 +158,9 @@ bind dbd_lre dbd_lre_sva u_dbd_lre_sva (
     .fwd_level    (fwd_level),
     .replay_valid (replay_valid),
     .fwd_valid    (fwd_valid),
+    .send_state   (buf_state[send_sel]),
+    .replay_active(replay_active),
+    .replay_start (replay_start),
     .engine_start (engine_start),
     .engine_busy  (engine_busy)
 );

@@ -45,5 +45,6 @@ localparam LRE_TAB_W      = 10;    // table phase index
 localparam LRE_QUARTER_W  = 15;
 
 // FORWARD QUEUE
-localparam LRE_FWD_DEPTH  = 128;
-localparam LRE_FWD_AW     = 7;
+localparam LRE_FWD_DEPTH  = 256;
+localparam LRE_FWD_AW     = 8;
+localparam LRE_FWD_PEAK   = 193;   // most symbols ever queued, 2 x 96 + 1

@@ -67,6 +67,7 @@ module dbd_lre (
   reg [LRE_EXP_W-1:0] buf_exp[0:LRE_NBUF-1];
   reg [DBD_FREQ_W-1:0] buf_freq[0:LRE_NBUF-1];
   reg [DBD_PHASE_W-1:0] buf_phase[0:LRE_NBUF-1];
+  reg [LRE_FWD_AW:0] buf_ahead[0:LRE_NBUF-1];  // queued symbols that arrived before the run
   reg fill_sel;
   reg est_sel;
   reg send_sel;
@@ -95,8 +96,8 @@ module dbd_lre (
   reg exp_valid;
   reg exp_sel;
 
-  wire [LRE_MAG_W-1:0] mag_i = scan_i[DBD_SAMP_W-1] ? -scan_i : scan_i;
-  wire [LRE_MAG_W-1:0] mag_q = scan_q[DBD_SAMP_W-1] ? -scan_q : scan_q;
+  wire [LRE_MAG_W-1:0] mag_i = $unsigned(scan_i[DBD_SAMP_W-1] ? -scan_i : scan_i);
+  wire [LRE_MAG_W-1:0] mag_q = $unsigned(scan_q[DBD_SAMP_W-1] ? -scan_q : scan_q);
   wire [LRE_MAG_W-1:0] mag_sym = (mag_i > mag_q) ? mag_i : mag_q;
 
   reg [LRE_EXP_W-1:0] fill_exp;
@@ -132,8 +133,8 @@ module dbd_lre (
       scan_last  <= det_sym_last;
       scan_sel   <= fill_sel;
       if (pre_in) begin
-        scan_i <= det_sym_i;
-        scan_q <= det_sym_q;
+        scan_i <= $signed(det_sym_i);
+        scan_q <= $signed(det_sym_q);
       end
       peak_valid <= scan_valid;
       peak_first <= scan_first;
@@ -197,12 +198,13 @@ module dbd_lre (
   );
 
   // PREAMBLE REPLAY
-  // A replay starts only with the queue empty, so a carrier's earlier symbols are already
-  // ahead of it and its PRE run leaves on consecutive clocks.
+  // A replay waits only for the symbols queued before its run ended, so the carrier's earlier
+  // symbols leave ahead of it, and takes priority over every later one. det can keep the
+  // stream full, so waiting for an empty queue would have no bound.
   reg replay_active;
   reg [DBD_L0_W-1:0] replay_index;
   wire replay_start = !replay_active && (buf_state[send_sel] == BUF_SENDQ)
-      && (fwd_level == 0) && !fwd_push;
+      && (buf_ahead[send_sel] == 0);
   wire replay_re = replay_active;
   wire replay_end = replay_active && (replay_index == buf_l0[send_sel] - 1'b1);
   reg replay_valid;
@@ -210,7 +212,7 @@ module dbd_lre (
   reg replay_last;
   reg replay_buf;
 
-  assign fwd_pop = !replay_active && !replay_start && (fwd_level != 0);
+  assign fwd_pop = !replay_active && (fwd_level != 0);
 
   // BUFFER RAMS
   genvar g;
@@ -260,6 +262,7 @@ module dbd_lre (
         buf_exp[b]   <= {LRE_EXP_W{1'b0}};
         buf_freq[b]  <= {DBD_FREQ_W{1'b0}};
         buf_phase[b] <= {DBD_PHASE_W{1'b0}};
+        buf_ahead[b] <= {(LRE_FWD_AW + 1) {1'b0}};
       end
       fill_sel      <= 1'b0;
       est_sel       <= 1'b0;
@@ -281,13 +284,21 @@ module dbd_lre (
       lre_pre_cred  <= 1'b0;
       lre_est_valid <= 1'b0;
 
+      // queued symbols ahead of each run
+      for (b = 0; b < LRE_NBUF; b = b + 1) begin
+        if (fwd_pop && buf_ahead[b] != 0) begin
+          buf_ahead[b] <= buf_ahead[b] - 1'b1;
+        end
+      end
+
       // fill
       if (pre_in) begin
         if (det_sym_last) begin
-          buf_car[fill_sel] <= det_sym_car;
-          buf_l0[fill_sel]  <= fill_count + 1'b1;
-          fill_sel          <= ~fill_sel;
-          fill_count        <= {DBD_L0_W{1'b0}};
+          buf_ahead[fill_sel] <= fwd_level - {{LRE_FWD_AW{1'b0}}, fwd_pop};
+          buf_car[fill_sel]   <= det_sym_car;
+          buf_l0[fill_sel]    <= fill_count + 1'b1;
+          fill_sel            <= ~fill_sel;
+          fill_count          <= {DBD_L0_W{1'b0}};
         end else begin
           buf_state[fill_sel] <= BUF_FILL;
           fill_count          <= fill_count + 1'b1;
@@ -374,8 +385,8 @@ module dbd_lre (
       .in_car       (merge_reg[39:37]),
       .in_kind      (merge_reg[36:35]),
       .in_last      (merge_reg[34]),
-      .in_i         (merge_reg[15:0]),
-      .in_q         (merge_reg[31:16]),
+      .in_i         ($signed(merge_reg[15:0])),
+      .in_q         ($signed(merge_reg[31:16])),
       .in_tag       (merge_reg[33:32]),
       .in_load      (merge_load),
       .in_phase     (merge_phase),
