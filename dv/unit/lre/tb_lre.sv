@@ -173,6 +173,8 @@ module tb_lre;
   bit timed_run[DBD_NCAR];
   int l0_of_run[DBD_NCAR];
   int worst_latency[97];
+  bit full_window[DBD_NCAR];
+  int full_runs = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -196,6 +198,7 @@ module tb_lre;
       if (timed_run[lre_est_car]) begin
         if (cycle - last_pre_cycle[lre_est_car] > worst_latency[l0_of_run[lre_est_car]])
           worst_latency[l0_of_run[lre_est_car]] = int'(cycle - last_pre_cycle[lre_est_car]);
+        if (full_window[lre_est_car]) full_runs++;
       end
       est_index++;
       est_seen[lre_est_car]++;
@@ -219,6 +222,14 @@ module tb_lre;
         end
       end
       out_seen++;
+    end
+  end
+
+  // An estimate counts as made under a full stream when det_sym_valid stayed high from the last
+  // PRE symbol of its run to lre_est_valid.
+  always @(posedge clk) begin
+    if (rst_n && !det_sym_valid) begin
+      foreach (full_window[c]) full_window[c] <= 1'b0;
     end
   end
 
@@ -258,6 +269,7 @@ module tb_lre;
           // latency is only meaningful when no other preamble is waiting for the engine
           timed_run[stim[n].car] = (est_index == pre_runs_sent - 1);
           last_pre_cycle[stim[n].car] = cycle + 1;
+          full_window[stim[n].car] = 1'b1;
           l0_of_run[stim[n].car] = run_length;
         end
       end
@@ -278,6 +290,7 @@ module tb_lre;
   // SEQUENCE
   initial begin
     int idle;
+    int full_needed;
     load_vectors();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -309,6 +322,13 @@ module tb_lre;
           $display("ERROR estimate latency over %0d clocks", EST_LIMIT);
           errors++;
         end
+      end
+    end
+    if ($value$plusargs("full_runs=%d", full_needed)) begin
+      $display("estimates under a full stream: %0d, %0d required", full_runs, full_needed);
+      if (full_runs < full_needed) begin
+        $display("ERROR too few estimates made under a full stream");
+        errors++;
       end
     end
     if (est_expect.size() == 0 || out_total == 0) begin

@@ -40,7 +40,86 @@ def special_bursts(rng):
     return [silent, loud, edge]
 
 
+def estimate_clocks(l0):
+    """Estimate time from the last preamble symbol, as the specification gives it."""
+    half = l0 // 2
+    return sum(l0 - m0 for m0 in range(1, half + 1, 8)) + half + 83
+
+
+# Preambles of the full stream: (clocks after the one before, carrier, L0). The first two go
+# back to back, so both replays meet a full stream and the short preamble after them finds
+# the queue at its peak.
+FULL_PREAMBLES = [(0, 2, 96), (0, 3, 96), (1300, 4, 32), (1200, 5, 64), (1200, 6, 48),
+                  (1200, 7, 96), (1200, 2, 80), (1200, 3, 32), (1200, 4, 96), (1200, 5, 40)]
+HEADER_MARGIN = 150
+
+
+def full_stream(rng):
+    """det sending a symbol on every clock: two carriers with long payloads fill the stream while
+    the other carriers send a preamble every 1,200 clocks, each header following only once its
+    estimate is surely out, so the testbench never has to wait."""
+    model = lre.Stream()
+    lines = ['# lre stimulus, seed full_stream']
+    clock = 0
+    pending = {}                  # carrier: symbols left of its burst, from the header on
+    allowed = {}                  # carrier: first clock its header may go
+    engine_free = 0
+    credits = [0, 0]              # clock at which each preamble buffer is free again
+    idle = 0
+
+    def emit(car, symbol):
+        nonlocal clock, idle
+        kind, last, i, q, tag = symbol
+        lines.append('%x %x %x %x %s %s %x' % (idle, car, kind, last, hx(i, 16), hx(q, 16), tag))
+        model.symbol(car, kind, last, int(i), int(q), tag)
+        clock += idle + 1
+        idle = 0
+
+    def preamble(car, l0, segments):
+        nonlocal engine_free, idle
+        stream = symbols.burst(rng, l0, int(rng.integers(0, 64)), int(rng.integers(0, 3)) | (80 << 6),
+                               segments, freq=rng.uniform(-0.8, 0.8) / (l0 // 2 + 1),
+                               phase=rng.uniform(0, 2 * np.pi), amplitude=8000.0, esno_db=20.0)
+        credits.sort()
+        idle += max(0, credits[0] - clock - idle)
+        for symbol in stream[:l0]:
+            emit(car, symbol)
+        done = max(clock, engine_free) + estimate_clocks(l0)
+        engine_free = done
+        credits[0] = done + l0 + 8
+        allowed[car] = done + HEADER_MARGIN
+        pending[car] = list(stream[l0:])
+
+    def next_symbol():
+        nonlocal idle
+        ready = [c for c in pending if pending[c] and allowed[c] <= clock + idle]
+        if not ready:
+            idle = min(allowed[c] for c in pending if pending[c]) - clock
+            return
+        car = int(rng.choice(ready))
+        for _ in range(int(rng.integers(1, 6))):
+            if pending[car]:
+                emit(car, pending[car].pop(0))
+
+    # long bursts on carriers 0 and 1 keep the stream full
+    preamble(0, 32, 80)
+    preamble(1, 32, 80)
+    start = clock
+    for spacing, car, l0 in FULL_PREAMBLES:
+        while clock < start + spacing and any(pending.values()):
+            next_symbol()
+        while pending.get(car):
+            next_symbol()
+        start = clock
+        preamble(car, l0, 2)
+    while any(pending.values()):
+        next_symbol()
+    return lines, model
+
+
 def build(seed_name):
+    if seed_name == 'full_stream':
+        return full_stream(gen.rng_for('lre/' + seed_name))
     rng = gen.rng_for('lre/' + seed_name)
     count = {'one_carrier': 4}.get(seed_name, 20)
     carriers = 1 if seed_name == 'one_carrier' else 8
