@@ -208,7 +208,7 @@ The L0 PRE symbols of one burst are sent on consecutive valid clocks with no oth
 Flow control toward det:
 
 * ``lre_pre_cred``: lre pulses it when a preamble buffer becomes free. det starts with 2 preamble credits and spends one on every PRE run.
-* ``lre_est_valid`` (below) for carrier c: the estimate of the carrier's current burst is in place, so its HDR and PAY symbols may follow. det waits for it after every PRE run.
+* ``lre_est_valid`` (below) for carrier c: the estimate of the carrier's current burst is in place, so its HDR and PAY symbols may follow. det waits for it after every PRE run. When no other preamble is waiting for lre's engine it comes within 600 clocks of the last PRE symbol, however full det keeps the stream meanwhile.
 * ``hdr_free`` (per carrier): hdr can take a new burst on the carrier. It falls in the clock after ``det_bst_valid`` for the carrier and rises again when hdr has decided that burst's header. det sends ``det_bst_valid`` only while it is high.
 * ``trk_cred_valid`` with ``trk_cred_car``: trk returns one credit. det starts with 136 credits per carrier and spends one on every HDR, PAY and END symbol sent.
 

@@ -45,20 +45,33 @@ Flow
 
 A PRE run of L0 symbols fills a free buffer. The run length alone gives L0, so the unit needs no configuration.
 det must send a run only while it holds a credit, as an even number of 32 to 96 symbols on consecutive clocks.
-Buffers are estimated in the order in which they were filled.
-When an estimate is ready and no forwarded symbol is waiting inside the unit, we pulse ``lre_est_valid`` and send the preamble again on ``lre_sym_*`` as one PRE run of L0 derotated symbols on consecutive clocks, with the tags and ``last`` of the input run. Its first symbol appears 6 clocks after ``lre_est_valid``.
+Buffers are estimated and sent in the order in which they were filled.
+When a buffer's estimate is ready, we pulse ``lre_est_valid`` and send the preamble again on ``lre_sym_*`` as one PRE run of L0 derotated symbols on consecutive clocks, with the tags and ``last`` of the input run. Its first symbol appears 6 clocks after ``lre_est_valid``.
 ``lre_pre_cred`` pulses in the clock after the last symbol of that run is read from the buffer.
 
 HDR, PAY and END symbols from det are forwarded in order at up to one per clock.
-They pass through a 128-entry queue, so a symbol that arrives while a PRE run is being sent waits behind it.
+They pass through a 256-entry queue, so a symbol that arrives while a PRE run is being sent waits behind it.
 With the queue empty a symbol leaves on ``lre_sym_*`` 7 clocks after it arrived on ``det_sym_*``. Behind a PRE run it leaves later, still in order.
-The order of symbols within a carrier is kept. The order across carriers follows arrival, except that a PRE run is placed as a whole.
 END markers pass unchanged, including their ``i``, ``q`` and ``tag`` fields.
 A PRE symbol from det is never forwarded.
 
-The estimate takes about ``sum(L0 - m0) + L0/2 + 78`` clocks from the last preamble symbol, where ``m0`` runs over 1, 9, 17 and so on up to N.
-At L0 = 96 that is 575 clocks.
+The order of symbols within a carrier is kept.
+Across carriers the order follows arrival, except that a PRE run is placed as a whole.
+It leaves after every symbol that arrived before its last PRE symbol, and it goes ahead of the queue as soon as those have left, so later symbols wait behind it.
+det never sends a carrier's symbols between its PRE run and ``lre_est_valid``, so the carrier's earlier symbols are always out first.
+
+The estimate takes about ``sum(L0 - m0) + L0/2 + 82`` clocks from the last preamble symbol, where ``m0`` runs over 1, 9, 17 and so on up to N.
+At L0 = 96 that is 580 clocks.
 The engine can estimate one buffer while the other is being filled or sent.
+
+Replay bound
+~~~~~~~~~~~~
+
+We never wait for the queue to empty, because det may keep the stream full for as long as its sample buffer lasts.
+Each replay holds the queue for L0 clocks, and each preamble costs det L0 clocks of PRE symbols in which nothing enters the queue.
+With two buffers the replays can therefore run ahead of the runs by at most 2 x 96 symbols, so the queue never holds more than 193 symbols.
+A ready replay waits only for symbols queued ahead of its run, one clock each, so it starts at most 193 clocks after its estimate is ready and the replay before it has ended.
+With no other preamble waiting for the engine, ``lre_est_valid`` therefore follows the last PRE symbol within 600 clocks at every L0, whatever det sends meanwhile.
 
 Preamble normalization
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -198,3 +211,5 @@ The testbench acts as det:
 The order within a carrier is checked exactly. The order across carriers is free.
 The test passes when every expected line has been matched, no other transaction appeared, and the credits returned equal the PRE runs sent.
 It also fails when an estimate takes 600 clocks or more from the last PRE symbol while no other preamble was waiting for the engine.
+With ``+full_runs=N`` it fails unless at least N of those estimates were made with ``det_sym_valid`` high on every clock from the last PRE symbol to ``lre_est_valid``.
+The ``full_stream`` seed is built that way. Two carriers with long payloads fill every clock while other carriers send a preamble every 1,200 clocks, two of them L0 = 96 back to back so that the queue reaches its peak of 193.

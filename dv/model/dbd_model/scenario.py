@@ -722,7 +722,7 @@ class BackEnd:
 def estimate_clocks(l0):
     """lre estimate time from the last preamble symbol."""
     half = l0 // 2
-    return sum(l0 - m0 for m0 in range(1, half + 1, 8)) + half + 76
+    return sum(l0 - m0 for m0 in range(1, half + 1, 8)) + half + 81
 
 
 def admission_overruns(sc, detected, regions):
