@@ -212,4 +212,5 @@ The order within a carrier is checked exactly. The order across carriers is free
 The test passes when every expected line has been matched, no other transaction appeared, and the credits returned equal the PRE runs sent.
 It also fails when an estimate takes 600 clocks or more from the last PRE symbol while no other preamble was waiting for the engine.
 With ``+full_runs=N`` it fails unless at least N of those estimates were made with ``det_sym_valid`` high on every clock from the last PRE symbol to ``lre_est_valid``.
-The ``full_stream`` seed is built that way. Two carriers with long payloads fill every clock while other carriers send a preamble every 1,200 clocks, two of them L0 = 96 back to back so that the queue reaches its peak of 193.
+The ``full_stream`` seed is built that way. Two carriers with long payloads fill every clock while other carriers send a preamble every 1,200 clocks.
+Two of them are L0 = 96 back to back, so the queue reaches its peak of 193, and the L0 = 32 preamble after them is sent right behind its own carrier's END, which is still queued when its estimate is ready.

@@ -48,8 +48,8 @@ def estimate_clocks(l0):
 
 # Preambles of the full stream: (clocks after the one before, carrier, L0). The first two go
 # back to back, so both replays meet a full stream and the short preamble after them finds
-# the queue at its peak.
-FULL_PREAMBLES = [(0, 2, 96), (0, 3, 96), (1300, 4, 32), (1200, 5, 64), (1200, 6, 48),
+# the queue at its peak, right behind the END of its own carrier's burst.
+FULL_PREAMBLES = [(0, 2, 96), (0, 3, 96), (1300, 3, 32), (1200, 5, 64), (1200, 6, 48),
                   (1200, 7, 96), (1200, 2, 80), (1200, 3, 32), (1200, 4, 96), (1200, 5, 40)]
 HEADER_MARGIN = 150
 
