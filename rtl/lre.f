@@ -8,6 +8,7 @@ rtl/lre/dbd_lre_conj_mult.v
 rtl/lre/dbd_lre_sincos.v
 rtl/lre/dbd_lre_norm.v
 rtl/lre/dbd_lre_cordic.v
+rtl/lre/dbd_lre_lane.v
 rtl/lre/dbd_lre_engine.v
 rtl/lre/dbd_lre_queue.v
 rtl/lre/dbd_lre_derot.v

@@ -57,8 +57,6 @@ module dbd_lre_engine (
   localparam LANE_IDX_W = 3;
   localparam [LANE_IDX_W-1:0] LANE_LAST = {LANE_IDX_W{1'b1}};
   localparam [DBD_L0_W:0] LANE_COUNT = LRE_LANES;
-  localparam LANE_HIGH_W = LRE_LANE_W - LRE_LANE_LOW_W;
-  localparam TERM_TOP_W = LRE_PROD_W - LRE_LANE_LOW_W;
   localparam SUM_HIGH_W = LRE_SUM_W - LRE_SUM_LOW_W;
   localparam WSUM_TOP_W = LRE_WSUM_W - LRE_SUM_LOW_W;
   localparam PSUM_HIGH_W = LRE_PSUM_W - LRE_PSUM_LOW_W;
@@ -199,123 +197,44 @@ module dbd_lre_engine (
     end
   end
 
-  // LANE PRODUCTS
-  wire signed [LRE_PROD_W-1:0] prod_re[0:LRE_LANES-1];
-  wire signed [LRE_PROD_W-1:0] prod_im[0:LRE_LANES-1];
+  // LANES
   reg [LRE_LANES-1:0] c3_enable;
   reg [LRE_LANES-1:0] c4_enable;
-  reg signed [LRE_PROD_W-1:0] term_re[0:LRE_LANES-1];
-  reg signed [LRE_PROD_W-1:0] term_im[0:LRE_LANES-1];
+  wire [LRE_LANE_W-1:0] hold_re[0:LRE_LANES-1];
+  wire [LRE_LANE_W-1:0] hold_im[0:LRE_LANES-1];
+  reg [DBD_L0_W-1:0] hold_m0;
   genvar g;
-
-  generate
-    for (g = 0; g < LRE_LANES; g = g + 1) begin : g_lane
-      dbd_lre_conj_mult #(
-          .A_W  (LRE_WQ_W),
-          .B_W  (LRE_WQ_W),
-          .SUM_W(LRE_PROD_W)
-      ) u_mult (
-          .clk    (clk),
-          .a_re   (za_re),
-          .a_im   (za_im),
-          .b_re   (lag_re[g]),
-          .b_im   (lag_im[g]),
-          .prod_re(prod_re[g]),
-          .prod_im(prod_im[g])
-      );
-    end
-  endgenerate
 
   always @(posedge clk) begin
     c3_enable <= c2_enable;
     c4_enable <= c3_enable;
-
-    for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
-      if (c4_enable[lane]) begin
-        term_re[lane] <= prod_re[lane];
-        term_im[lane] <= prod_im[lane];
-      end else begin
-        term_re[lane] <= {LRE_PROD_W{1'b0}};
-        term_im[lane] <= {LRE_PROD_W{1'b0}};
-      end
-    end
-  end
-
-  // LANE ACCUMULATORS
-  // Each lane sum is added in two halves one clock apart. The low half takes the term in c5,
-  // and the high half takes the term's top bits and the low half's carry in c6.
-  reg [LRE_LANE_LOW_W-1:0] lane_low_re[0:LRE_LANES-1];
-  reg [LRE_LANE_LOW_W-1:0] lane_low_im[0:LRE_LANES-1];
-  reg [LANE_HIGH_W-1:0] lane_high_re[0:LRE_LANES-1];
-  reg [LANE_HIGH_W-1:0] lane_high_im[0:LRE_LANES-1];
-  reg [LRE_LANES-1:0] lane_carry_re;
-  reg [LRE_LANES-1:0] lane_carry_im;
-  reg [TERM_TOP_W-1:0] term_top_re[0:LRE_LANES-1];
-  reg [TERM_TOP_W-1:0] term_top_im[0:LRE_LANES-1];
-  reg [LRE_LANE_LOW_W:0] lane_low_next_re[0:LRE_LANES-1];  // with carry out
-  reg [LRE_LANE_LOW_W:0] lane_low_next_im[0:LRE_LANES-1];
-  reg [LANE_HIGH_W-1:0] lane_high_next_re[0:LRE_LANES-1];
-  reg [LANE_HIGH_W-1:0] lane_high_next_im[0:LRE_LANES-1];
-  reg [LRE_LANE_LOW_W-1:0] hold_low_re[0:LRE_LANES-1];
-  reg [LRE_LANE_LOW_W-1:0] hold_low_im[0:LRE_LANES-1];
-  reg [LANE_HIGH_W-1:0] hold_high_re[0:LRE_LANES-1];
-  reg [LANE_HIGH_W-1:0] hold_high_im[0:LRE_LANES-1];
-  reg [DBD_L0_W-1:0] hold_m0;
-
-  always @(*) begin
-    for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
-      lane_low_next_re[lane] = {1'b0, lane_low_re[lane]}
-          + {1'b0, term_re[lane][LRE_LANE_LOW_W-1:0]};
-      lane_low_next_im[lane] = {1'b0, lane_low_im[lane]}
-          + {1'b0, term_im[lane][LRE_LANE_LOW_W-1:0]};
-      lane_high_next_re[lane] = lane_high_re[lane]
-          + {{(LANE_HIGH_W - TERM_TOP_W) {term_top_re[lane][TERM_TOP_W-1]}}, term_top_re[lane]}
-          + {{(LANE_HIGH_W - 1) {1'b0}}, lane_carry_re[lane]};
-      lane_high_next_im[lane] = lane_high_im[lane]
-          + {{(LANE_HIGH_W - TERM_TOP_W) {term_top_im[lane][TERM_TOP_W-1]}}, term_top_im[lane]}
-          + {{(LANE_HIGH_W - 1) {1'b0}}, lane_carry_im[lane]};
-    end
-  end
-
-  // The clear for a new group is applied one clock ahead of its first add, so the group flag
-  // does not sit in front of the adders. The sums of the group before are copied out as
-  // they complete, low half in c5 and high half in c6.
-  always @(posedge clk) begin
-    for (lane = 0; lane < LRE_LANES; lane = lane + 1) begin
-      if (c4_valid && c4_first) begin
-        lane_low_re[lane] <= {LRE_LANE_LOW_W{1'b0}};
-        lane_low_im[lane] <= {LRE_LANE_LOW_W{1'b0}};
-      end else if (c5_valid) begin
-        lane_low_re[lane] <= lane_low_next_re[lane][LRE_LANE_LOW_W-1:0];
-        lane_low_im[lane] <= lane_low_next_im[lane][LRE_LANE_LOW_W-1:0];
-      end
-      if (c5_valid) begin
-        lane_carry_re[lane] <= lane_low_next_re[lane][LRE_LANE_LOW_W];
-        lane_carry_im[lane] <= lane_low_next_im[lane][LRE_LANE_LOW_W];
-        term_top_re[lane]   <= term_re[lane][LRE_PROD_W-1:LRE_LANE_LOW_W];
-        term_top_im[lane]   <= term_im[lane][LRE_PROD_W-1:LRE_LANE_LOW_W];
-      end
-      if (c5_valid && c5_first) begin
-        lane_high_re[lane] <= {LANE_HIGH_W{1'b0}};
-        lane_high_im[lane] <= {LANE_HIGH_W{1'b0}};
-      end else if (c6_valid) begin
-        lane_high_re[lane] <= lane_high_next_re[lane];
-        lane_high_im[lane] <= lane_high_next_im[lane];
-      end
-
-      if (c5_valid && c5_last) begin
-        hold_low_re[lane] <= lane_low_next_re[lane][LRE_LANE_LOW_W-1:0];
-        hold_low_im[lane] <= lane_low_next_im[lane][LRE_LANE_LOW_W-1:0];
-      end
-      if (c6_valid && c6_last) begin
-        hold_high_re[lane] <= lane_high_next_re[lane];
-        hold_high_im[lane] <= lane_high_next_im[lane];
-      end
-    end
     if (c5_valid && c5_last) begin
       hold_m0 <= c5_m0;
     end
   end
+
+  // Each lane's sum is held from the end of its group, low half in c5 and high half in c6,
+  // while the next group accumulates.
+  generate
+    for (g = 0; g < LRE_LANES; g = g + 1) begin : g_lane
+      dbd_lre_lane u_lane (
+          .clk      (clk),
+          .a_re     (za_re),
+          .a_im     (za_im),
+          .b_re     (lag_re[g]),
+          .b_im     (lag_im[g]),
+          .enable   (c4_enable[g]),
+          .clear_low(c4_valid && c4_first),
+          .add_low  (c5_valid),
+          .first_low(c5_first),
+          .last_low (c5_last),
+          .add_high (c6_valid),
+          .last_high(c6_last),
+          .sum_re   (hold_re[g]),
+          .sum_im   (hold_im[g])
+      );
+    end
+  endgenerate
 
   // WEIGHTING SEQUENCER
   reg weigh_active;
@@ -366,8 +285,8 @@ module dbd_lre_engine (
   end
 
   always @(posedge clk) begin
-    w1_re     <= $signed({hold_high_re[weigh_lane], hold_low_re[weigh_lane]});
-    w1_im     <= $signed({hold_high_im[weigh_lane], hold_low_im[weigh_lane]});
+    w1_re     <= $signed(hold_re[weigh_lane]);
+    w1_im     <= $signed(hold_im[weigh_lane]);
     w1_weight <= weight_value;
   end
 
