@@ -145,3 +145,13 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - The channel model gains a ship-motion Doppler ramp and oscillator phase noise at 14 GHz, with residual frequency errors that wrap the pilot phase inside a burst.
      - trk seeds ``heave_and_roll`` and ``pilot_wrap``; top-level ``ship_motion`` and ``ship_motion_fade``
+   * - DR-27
+     - det keeps the symbol stream full while a preamble's estimate is ready. The replay waited for an empty forwarding queue, so ``lre_est_valid`` could be held off without bound and both preamble buffers stayed full (run confirmed on the old RTL: 0 of 8 estimates under a full stream).
+     - serious
+     - A replay waits only for the symbols queued before its preamble ended, then takes priority, so it waits at most 193 clocks. The queue is 256 deep, which holds the 193 symbols two stacked L0 = 96 replays leave.
+     - lre unit seed ``full_stream``; checker properties ``a_replay_wait_bound`` and ``a_queue_peak``
+   * - DR-28
+     - The lre lane sums, weighted sum, phase sum, CORDIC angle and derotator phases were added in one clock each, against the two-stage rule.
+     - minor
+     - Low and high halves with a registered carry. The estimate takes 5 clocks more, 580 at L0 = 96.
+     - every ``unit lre`` seed, bit-exact to the model; top-level ``one_carrier_qpsk`` and ``mixed_rates``
