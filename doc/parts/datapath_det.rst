@@ -134,7 +134,7 @@ An entry is missed while its carrier is disabled, and it stays missed until the 
 A missed entry cannot become valid in the current superframe, so its window does not wait for it (see the acquisition engine).
 A window uses ``M(c, btp_win_sfn)`` and waits at the head of its queue while that entry is neither valid nor missed.
 
-Note that det cannot see a marked sample lost to an mf FIFO overflow. Its window waits for the marker of the same number four superframes later and is measured from that superframe.
+A marked sample dropped by an mf FIFO overflow passes its marker to the next accepted sample of its carrier, so det never misses a marker to an overflow.
 
 Windows
 ~~~~~~~

@@ -16,6 +16,11 @@ A sample that finds its FIFO holding 16 samples at the start of the clock is dro
 Samples read in the same clock do not make room for it.
 A correct calendar never lets a FIFO fill, so an overflow is a configuration error that ``dbd_out`` counts.
 
+The superframe marker is timing state and is never dropped with its sample.
+When a dropped sample has ``ddc_mf_sf`` set, the FIFO holds the mark and its ``ddc_mf_sfn``, and the next sample of the carrier that is written carries the mark.
+If that sample has its own mark, or a later dropped sample is marked, the newer number is kept.
+A held mark is cleared with the rest of the carrier state while ``cfg_car_en[c]`` is low.
+
 Calendar
 ~~~~~~~~
 
@@ -101,7 +106,7 @@ The interleaving of carriers follows the calendar and the FIFO levels, and it is
 ``mf_count`` is the number of samples of the carrier since reset or since its last enable, this one included, so the first sample of an epoch carries 1.
 The count is 32 bits and wraps.
 
-An output carries the superframe mark when one of the samples read for it had ``ddc_mf_sf`` set, and ``mf_sfn`` is that sample's ``ddc_mf_sfn``.
+An output carries the superframe mark when one of the samples read for it had ``ddc_mf_sf`` set or received a held mark, and ``mf_sfn`` is that sample's number.
 If both samples read for it are marked, the newer one gives the number.
 
 Disable and enable
@@ -184,6 +189,8 @@ After the last line the testbench runs 2,000 idle clocks.
 ``O`` lines of one carrier are in output order.
 ``opt`` is 1 when the output may be missing because EN falls soon after it: its newest input sample is in a clock fewer than 128 clocks before the first clock with the carrier disabled.
 An epoch in which the carrier has no calendar entry from start to end has no ``O`` line, and its ``V`` count is the number of input samples beyond 16.
+A carrier can also start an epoch with no calendar entry and get its entries by ``W`` lines in a pause of its input that is long enough to empty the FIFO.
+Its first 16 samples are then accepted, the samples up to the pause are dropped and counted in ``V``, and the ``O`` lines follow from the accepted samples with their marks moved as above.
 In every other epoch the calendar keeps to the rule above and the ``V`` count is 0.
 The testbench compares every output bit-exact and in order per carrier, checks each configuration answer and counts overflow pulses per epoch.
 When an epoch ends, its unmatched ``O`` lines must all have ``opt`` set, and at the end of the run every line must be matched.

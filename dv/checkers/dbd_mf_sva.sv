@@ -76,7 +76,11 @@ module dbd_mf_fifo_sva (
     input logic [1:0] pop,
     input logic [4:0] count,
     input logic       full,
-    input logic       overflow
+    input logic       overflow,
+    input logic       in_mark,
+    input logic       held_mark,
+    input logic       write,
+    input logic       write_mark
 );
 
   a_pop_available :
@@ -99,6 +103,20 @@ module dbd_mf_fifo_sva (
   a_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) !car_en |=> count == 5'd0);
 
+  // MARK ON OVERFLOW
+  a_mark_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (car_en && in_valid && full && in_mark) |=> held_mark || !car_en);
+
+  a_mark_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (write && held_mark) |-> write_mark);
+
+  a_mark_released :
+  assert property (@(posedge clk) disable iff (!rst_n) write |=> !held_mark);
+
+  c_mark_held :
+  cover property (@(posedge clk) disable iff (!rst_n) write && held_mark);
+
 endmodule
 
 bind dbd_mf dbd_mf_sva u_dbd_mf_sva (
@@ -120,12 +138,16 @@ bind dbd_mf dbd_mf_sva u_dbd_mf_sva (
 );
 
 bind dbd_mf_fifo dbd_mf_fifo_sva u_dbd_mf_fifo_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .car_en  (car_en),
-    .in_valid(in_valid),
-    .pop     (pop),
-    .count   (count),
-    .full    (full),
-    .overflow(overflow)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .car_en    (car_en),
+    .in_valid  (in_valid),
+    .pop       (pop),
+    .count     (count),
+    .full      (full),
+    .overflow  (overflow),
+    .in_mark   (in_mark),
+    .held_mark (held_mark),
+    .write     (write),
+    .write_mark(write_mark)
 );

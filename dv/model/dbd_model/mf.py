@@ -86,8 +86,41 @@ def marks(newest, sf, sfn):
     return out_sf, out_sfn
 
 
-def epoch(i, q, sf, sfn, step, rolloff):
-    """Bit-exact outputs of one epoch: dict of i, q, count, sf, sfn and newest input index."""
+def fifo_marks(sf, sfn, accepted):
+    """Marks of the samples a full FIFO dropped move to the next accepted sample, newer wins.
+
+    Returns sf and sfn of the accepted samples only."""
+    out_sf = []
+    out_sfn = []
+    held = None
+    for mark, number, kept in zip(sf, sfn, accepted):
+        if not kept:
+            if mark:
+                held = int(number)
+            continue
+        if mark:
+            out_sf.append(1)
+            out_sfn.append(int(number))
+        elif held is not None:
+            out_sf.append(1)
+            out_sfn.append(held)
+        else:
+            out_sf.append(0)
+            out_sfn.append(0)
+        held = None
+    return np.array(out_sf, dtype=np.int64), np.array(out_sfn, dtype=np.int64)
+
+
+def epoch(i, q, sf, sfn, step, rolloff, accepted=None):
+    """Bit-exact outputs of one epoch: dict of i, q, count, sf, sfn and newest input index.
+
+    accepted flags the input samples that found room in the FIFO (all when None); the newest
+    index counts accepted samples only."""
+    if accepted is not None:
+        keep = np.asarray(accepted, dtype=bool)
+        sf, sfn = fifo_marks(sf, sfn, keep)
+        i = np.asarray(i, dtype=np.int64)[keep]
+        q = np.asarray(q, dtype=np.int64)[keep]
     y_i, newest = farrow(i, step)
     y_q, _ = farrow(q, step)
     out_sf, out_sfn = marks(newest, sf, sfn)

@@ -10,6 +10,7 @@ from dbd_model import fx, gen, mf  # noqa: E402
 
 OPT_CLOCKS = 128
 SETTLE = 400
+PAUSE = 600  # input pause in which a late carrier gets its calendar entries
 
 
 class Stream:
@@ -64,6 +65,11 @@ def profile(seed_name, rng):
         clocks = 40000
         toggles = [(9000, 0, 0), (9001, 0, 1), (15000, 2, 0), (15500, 2, 1), (26000, 1, 0), (29000, 1, 1),
                    (30000, 7, 0), (31000, 7, 1)]
+    elif seed_name == 'overflow_at_strobe':
+        # carrier 5 has no calendar entry at the start of each epoch, see overflow_plan
+        streams = [Stream(2, 1e6, 1, 9000), Stream(5, 2e6, 0, 9000), Stream(6, 4e6, 2, 9000)]
+        clocks = 12000
+        toggles = [(SETTLE + 6000, 5, 0), (SETTLE + 6100, 5, 1)]
     elif seed_name == 'illegal_steps':
         # steps outside 1.0 to 2.0 run as the nearer limit, next to a carrier with a legal step
         streams = [Stream(0, 1e6, 1, 9000, step=0x2000_0000), Stream(2, 3e6, 2, 9000, step=0xC000_0000),
@@ -104,11 +110,48 @@ def build(seed_name):
         arrivals[s.carrier] = (times, *waveform(rng, s, len(times)))
 
     strobe_clocks = sorted(set(int(t) for t in rng.integers(SETTLE, SETTLE + clocks, 6)))
-    return streams, calendar, arrivals, toggles, strobe_clocks, SETTLE + clocks
+    plan = {'calendar': list(calendar), 'writes': {}, 'late': {}}
+    if seed_name == 'overflow_at_strobe':
+        strobe_clocks = overflow_plan(5, calendar, arrivals, toggles, plan)
+    return streams, plan, arrivals, toggles, strobe_clocks, SETTLE + clocks
+
+
+def overflow_plan(car, calendar, arrivals, toggles, plan):
+    """Start each epoch of car with no calendar entry, so its FIFO fills and overflows.
+
+    In the first epoch strobes fall on the first and fourth dropped samples, so two marks are
+    held and the newer one must reach the next accepted sample. In the second epoch a strobe
+    falls on a dropped sample and another in the pause, so the first accepted sample has its
+    own, newer mark. The carrier's entries are written back at the start of a pause of its
+    input, and it drains well before its next sample."""
+    entries = [e for e, word in enumerate(calendar) if word == (8 | car)]
+    for e in entries:
+        plan['calendar'][e] = 0
+    off, on = [(t, c, en) for t, c, en in toggles if c == car]
+    starts = [SETTLE, on[0]]
+    times, i, q = arrivals[car]
+    strobes = []
+    for number, start in enumerate(starts):
+        after = times[times >= start]
+        if number == 0:
+            strobes += [int(after[mf.FIFO_DEPTH]), int(after[mf.FIFO_DEPTH + 3])]
+            calendar_on = int(after[mf.FIFO_DEPTH + 7]) + 4
+        else:
+            strobes.append(int(after[mf.FIFO_DEPTH + 1]))
+            calendar_on = int(after[mf.FIFO_DEPTH + 4]) + 4
+            strobes.append(calendar_on + PAUSE // 2)
+        plan['late'].setdefault(car, {})[number] = calendar_on
+        plan['writes'].setdefault(calendar_on, []).extend((e, 8 | car) for e in entries)
+        keep = (times <= calendar_on) | (times >= calendar_on + PAUSE)
+        times, i, q = times[keep], i[keep], q[keep]
+    plan['writes'].setdefault(off[0], []).extend((e, 0) for e in entries)
+    arrivals[car] = (times, i, q)
+    return sorted(strobes + [SETTLE + 100])
 
 
 def write(seed_name, out):
-    streams, calendar, arrivals, toggles, strobe_clocks, end = build(seed_name)
+    streams, plan, arrivals, toggles, strobe_clocks, end = build(seed_name)
+    calendar = plan['calendar']
     by_carrier = {s.carrier: s for s in streams}
 
     # per clock inputs: carrier -> (i, q, sf, sfn)
@@ -134,7 +177,8 @@ def write(seed_name, out):
     current = {}
 
     def open_epoch(c, t):
-        current[c] = {'number': len(epochs[c]), 'i': [], 'q': [], 'sf': [], 'sfn': [], 'clock': [], 'end': None}
+        current[c] = {'number': len(epochs[c]), 'i': [], 'q': [], 'sf': [], 'sfn': [], 'clock': [], 'end': None,
+                      'accepted': [], 'filled': 0}
         epochs[c].append(current[c])
 
     lines = []
@@ -154,6 +198,12 @@ def write(seed_name, out):
 
     idle = 0
     for t in range(SETTLE, end):
+        if t in plan['writes']:
+            if idle:
+                lines.append('I %x' % idle)
+                idle = 0
+            for entry, word in plan['writes'][t]:
+                lines.append('W %04x %08x 0' % (entry, word))
         if t in enable_at:
             if idle:
                 lines.append('I %x' % idle)
@@ -192,6 +242,12 @@ def write(seed_name, out):
                 epoch['sf'].append(1 if sf is not None else 0)
                 epoch['sfn'].append(sf or 0)
                 epoch['clock'].append(t)
+                # with no calendar entry yet the FIFO only fills
+                calendar_on = plan['late'].get(c, {}).get(epoch['number'])
+                kept = calendar_on is None or t > calendar_on or epoch['filled'] < mf.FIFO_DEPTH
+                if calendar_on is not None and t <= calendar_on and kept:
+                    epoch['filled'] += 1
+                epoch['accepted'].append(kept)
         lines.append('S %02x %02x %04x %s' % (vmask, sfmask, sfn_field, ' '.join(values)))
     if idle:
         lines.append('I %x' % idle)
@@ -206,15 +262,18 @@ def write(seed_name, out):
             if not s.calendar:
                 expect.append('V %x %02x %04x' % (c, epoch['number'] & 0xFF, max(0, len(epoch['i']) - mf.FIFO_DEPTH)))
                 continue
-            result = mf.epoch(epoch['i'], epoch['q'], epoch['sf'], epoch['sfn'], s.step, s.rolloff)
+            result = mf.epoch(epoch['i'], epoch['q'], epoch['sf'], epoch['sfn'], s.step, s.rolloff,
+                              accepted=epoch['accepted'])
+            clocks = [t for t, kept in zip(epoch['clock'], epoch['accepted']) if kept]
             for k in range(len(result['i'])):
-                newest_clock = epoch['clock'][int(result['newest'][k])]
+                newest_clock = clocks[int(result['newest'][k])]
                 optional = epoch['end'] is not None and epoch['end'] - newest_clock < OPT_CLOCKS
                 expect.append('O %x %02x %s %s %08x %x %x %x' % (
                     c, epoch['number'] & 0xFF, fx.hexw(result['i'][k], 16), fx.hexw(result['q'][k], 16),
                     result['count'][k], result['sf'][k], result['sfn'][k], int(optional)))
                 total += 1
-            expect.append('V %x %02x %04x' % (c, epoch['number'] & 0xFF, 0))
+            dropped = len(epoch['accepted']) - sum(epoch['accepted'])
+            expect.append('V %x %02x %04x' % (c, epoch['number'] & 0xFF, dropped))
     with open(os.path.join(out, 'mf_expect.txt'), 'w') as handle:
         handle.write('\n'.join(expect) + '\n')
     return total
