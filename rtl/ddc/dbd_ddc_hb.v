@@ -25,21 +25,22 @@ module dbd_ddc_hb (
   localparam ROUND_W = DDC_ACC_W - DDC_HB_SHIFT;
   localparam OUT_W = DDC_DATA_W - DDC_OUT_SHIFT;
   localparam signed [DDC_DATA_W-1:0] DATA_MAX = {1'b0, {(DDC_DATA_W - 1) {1'b1}}};
-  localparam signed [DDC_DATA_W-1:0] DATA_MIN = {1'b1, {(DDC_DATA_W - 1) {1'b0}}};
+  localparam signed [DDC_DATA_W-1:0] DATA_MIN = $signed({1'b1, {(DDC_DATA_W - 1) {1'b0}}});
   localparam signed [DBD_SAMP_W-1:0] SAMP_MAX = {1'b0, {(DBD_SAMP_W - 1) {1'b1}}};
-  localparam signed [DBD_SAMP_W-1:0] SAMP_MIN = {1'b1, {(DBD_SAMP_W - 1) {1'b0}}};
+  localparam signed [DBD_SAMP_W-1:0] SAMP_MIN = $signed({1'b1, {(DBD_SAMP_W - 1) {1'b0}}});
   localparam signed [ROUND_W-1:0] WIDE_MAX = {
     {(ROUND_W - DDC_DATA_W + 1) {1'b0}}, {(DDC_DATA_W - 1) {1'b1}}
   };
-  localparam signed [ROUND_W-1:0] WIDE_MIN = {
-    {(ROUND_W - DDC_DATA_W + 1) {1'b1}}, {(DDC_DATA_W - 1) {1'b0}}
-  };
+  localparam signed [ROUND_W-1:0] WIDE_MIN = $signed(
+      {{(ROUND_W - DDC_DATA_W + 1) {1'b1}}, {(DDC_DATA_W - 1) {1'b0}}}
+  );
+  localparam signed [DDC_DATA_W:0] OUT_HALF = 1 <<< (DDC_OUT_SHIFT - 1);
   localparam signed [OUT_W:0] OUT_MAX = {
     {(OUT_W - DBD_SAMP_W + 2) {1'b0}}, {(DBD_SAMP_W - 1) {1'b1}}
   };
-  localparam signed [OUT_W:0] OUT_MIN = {
-    {(OUT_W - DBD_SAMP_W + 2) {1'b1}}, {(DBD_SAMP_W - 1) {1'b0}}
-  };
+  localparam signed [OUT_W:0] OUT_MIN = $signed(
+      {{(OUT_W - DBD_SAMP_W + 2) {1'b1}}, {(DBD_SAMP_W - 1) {1'b0}}}
+  );
 
   // SHIFT-ADD COEFFICIENTS
   // Pair j holds the taps at distance 9 - 2j from the centre, so pair 4 takes a1 = 20403
@@ -126,10 +127,14 @@ module dbd_ddc_hb (
   wire signed [DDC_ACC_W-1:0] round_i = x4_acc_i + (1 <<< (DDC_HB_SHIFT - 1));
   wire signed [DDC_ACC_W-1:0] round_q = x4_acc_q + (1 <<< (DDC_HB_SHIFT - 1));
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [ROUND_W-1:0] wide_i = round_i[DDC_ACC_W-1:DDC_HB_SHIFT];
-  wire signed [ROUND_W-1:0] wide_q = round_q[DDC_ACC_W-1:DDC_HB_SHIFT];
-  wire signed [DDC_DATA_W-1:0] result_i = (wide_i > WIDE_MAX) ? DATA_MAX : (wide_i < WIDE_MIN) ? DATA_MIN : wide_i[DDC_DATA_W-1:0];
-  wire signed [DDC_DATA_W-1:0] result_q = (wide_q > WIDE_MAX) ? DATA_MAX : (wide_q < WIDE_MIN) ? DATA_MIN : wide_q[DDC_DATA_W-1:0];
+  wire signed [ROUND_W-1:0] wide_i = $signed(round_i[DDC_ACC_W-1:DDC_HB_SHIFT]);
+  wire signed [ROUND_W-1:0] wide_q = $signed(round_q[DDC_ACC_W-1:DDC_HB_SHIFT]);
+  wire signed [DDC_DATA_W-1:0] result_i = (wide_i > WIDE_MAX) ? DATA_MAX : (wide_i < WIDE_MIN) ? DATA_MIN : $signed(
+      wide_i[DDC_DATA_W-1:0]
+  );
+  wire signed [DDC_DATA_W-1:0] result_q = (wide_q > WIDE_MAX) ? DATA_MAX : (wide_q < WIDE_MIN) ? DATA_MIN : $signed(
+      wide_q[DDC_DATA_W-1:0]
+  );
   wire result_last = (x4_stage == last_stage);
   wire result_next = x4_valid && !result_last;
 
@@ -143,12 +148,12 @@ module dbd_ddc_hb (
   integer s1;
   always @(*) begin
     stage_in_valid[0] = in_valid;
-    stage_in_i[0] = in_i;
-    stage_in_q[0] = in_q;
+    stage_in_i[0] = $signed(in_i);
+    stage_in_q[0] = $signed(in_q);
     stage_in_mark[0] = in_mark;
     stage_in_sfn[0] = in_sfn;
     for (s1 = 1; s1 < DDC_NSTAGE; s1 = s1 + 1) begin
-      stage_in_valid[s1] = result_next && ({29'd0, x4_stage} == s1 - 1);
+      stage_in_valid[s1] = result_next && (x4_stage == s1[DDC_STAGE_W-1:0] - 3'd1);
       stage_in_i[s1] = result_i;
       stage_in_q[s1] = result_q;
       stage_in_mark[s1] = x4_mark;
@@ -297,8 +302,8 @@ module dbd_ddc_hb (
         reg  [DDC_DATA_W-1:0] tap_q;
 
         if (gj == 0) begin : g_head
-          assign shift_i = stage_in_i[gs];
-          assign shift_q = stage_in_q[gs];
+          assign shift_i = $unsigned(stage_in_i[gs]);
+          assign shift_q = $unsigned(stage_in_q[gs]);
         end else begin : g_body
           assign shift_i = odd_line_i[BASE-DDC_DATA_W+:DDC_DATA_W];
           assign shift_q = odd_line_q[BASE-DDC_DATA_W+:DDC_DATA_W];
@@ -330,8 +335,8 @@ module dbd_ddc_hb (
         reg  [DDC_DATA_W-1:0] tap_q;
 
         if (gj == 0) begin : g_head
-          assign shift_i = stage_in_i[gs];
-          assign shift_q = stage_in_q[gs];
+          assign shift_i = $unsigned(stage_in_i[gs]);
+          assign shift_q = $unsigned(stage_in_q[gs]);
         end else begin : g_body
           assign shift_i = even_line_i[BASE-DDC_DATA_W+:DDC_DATA_W];
           assign shift_q = even_line_q[BASE-DDC_DATA_W+:DDC_DATA_W];
@@ -354,28 +359,27 @@ module dbd_ddc_hb (
         assign even_line_q[BASE+:DDC_DATA_W] = tap_q;
       end
 
-      begin : g_center
-        localparam LANE = CENTER_LANE * DDC_NSTAGE + gs;
-        localparam OLDEST = (gs * DDC_EVEN_TAPS + DDC_EVEN_TAPS - 1) * DDC_DATA_W;
-        reg [DDC_DATA_W-1:0] tap_i;
-        reg [DDC_DATA_W-1:0] tap_q;
+      // centre tap
+      localparam CENTER_INDEX = CENTER_LANE * DDC_NSTAGE + gs;
+      localparam OLDEST = (gs * DDC_EVEN_TAPS + DDC_EVEN_TAPS - 1) * DDC_DATA_W;
+      reg [DDC_DATA_W-1:0] center_i;
+      reg [DDC_DATA_W-1:0] center_q;
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            tap_i <= {DDC_DATA_W{1'b0}};
-            tap_q <= {DDC_DATA_W{1'b0}};
-          end else if (!lane_en[LANE]) begin
-            tap_i <= {DDC_DATA_W{1'b0}};
-            tap_q <= {DDC_DATA_W{1'b0}};
-          end else if (stage_in_valid[gs] && lane_odd[LANE]) begin
-            tap_i <= even_line_i[OLDEST+:DDC_DATA_W];
-            tap_q <= even_line_q[OLDEST+:DDC_DATA_W];
-          end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          center_i <= {DDC_DATA_W{1'b0}};
+          center_q <= {DDC_DATA_W{1'b0}};
+        end else if (!lane_en[CENTER_INDEX]) begin
+          center_i <= {DDC_DATA_W{1'b0}};
+          center_q <= {DDC_DATA_W{1'b0}};
+        end else if (stage_in_valid[gs] && lane_odd[CENTER_INDEX]) begin
+          center_i <= even_line_i[OLDEST+:DDC_DATA_W];
+          center_q <= even_line_q[OLDEST+:DDC_DATA_W];
         end
-
-        assign center_line_i[gs*DDC_DATA_W+:DDC_DATA_W] = tap_i;
-        assign center_line_q[gs*DDC_DATA_W+:DDC_DATA_W] = tap_q;
       end
+
+      assign center_line_i[gs*DDC_DATA_W+:DDC_DATA_W] = center_i;
+      assign center_line_q[gs*DDC_DATA_W+:DDC_DATA_W] = center_q;
     end
   endgenerate
 
@@ -436,13 +440,19 @@ module dbd_ddc_hb (
   always @(posedge clk) begin
     x1_stage <= select_stage;
     x1_sfn <= pend_sfn[select_stage];
-    x1_center_i <= read_center_i;
-    x1_center_q <= read_center_q;
+    x1_center_i <= $signed(read_center_i);
+    x1_center_q <= $signed(read_center_q);
     for (j4 = 0; j4 < DDC_NPAIR; j4 = j4 + 1) begin
-      x1_pair_i[j4] <= {read_odd_i[j4*DDC_DATA_W+DDC_DATA_W-1], read_odd_i[j4*DDC_DATA_W+:DDC_DATA_W]}
-          + {read_odd_i[(DDC_ODD_TAPS-1-j4)*DDC_DATA_W+DDC_DATA_W-1], read_odd_i[(DDC_ODD_TAPS-1-j4)*DDC_DATA_W+:DDC_DATA_W]};
-      x1_pair_q[j4] <= {read_odd_q[j4*DDC_DATA_W+DDC_DATA_W-1], read_odd_q[j4*DDC_DATA_W+:DDC_DATA_W]}
-          + {read_odd_q[(DDC_ODD_TAPS-1-j4)*DDC_DATA_W+DDC_DATA_W-1], read_odd_q[(DDC_ODD_TAPS-1-j4)*DDC_DATA_W+:DDC_DATA_W]};
+      x1_pair_i[j4] <= $signed(
+          read_odd_i[j4*DDC_DATA_W+:DDC_DATA_W]
+      ) + $signed(
+          read_odd_i[(DDC_ODD_TAPS-1-j4)*DDC_DATA_W+:DDC_DATA_W]
+      );
+      x1_pair_q[j4] <= $signed(
+          read_odd_q[j4*DDC_DATA_W+:DDC_DATA_W]
+      ) + $signed(
+          read_odd_q[(DDC_ODD_TAPS-1-j4)*DDC_DATA_W+:DDC_DATA_W]
+      );
     end
   end
 
@@ -465,16 +475,16 @@ module dbd_ddc_hb (
     x2_center_q <= x1_center_q;
     for (j5 = 0; j5 < DDC_NPAIR; j5 = j5 + 1) begin
       x2_high_i[j5] <= coef_high(
-          j5, {{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_i[j5][DDC_PAIR_W-1]}}, x1_pair_i[j5]}
+          j5, $signed({{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_i[j5][DDC_PAIR_W-1]}}, x1_pair_i[j5]})
       );
       x2_high_q[j5] <= coef_high(
-          j5, {{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_q[j5][DDC_PAIR_W-1]}}, x1_pair_q[j5]}
+          j5, $signed({{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_q[j5][DDC_PAIR_W-1]}}, x1_pair_q[j5]})
       );
       x2_low_i[j5] <= coef_low(
-          j5, {{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_i[j5][DDC_PAIR_W-1]}}, x1_pair_i[j5]}
+          j5, $signed({{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_i[j5][DDC_PAIR_W-1]}}, x1_pair_i[j5]})
       );
       x2_low_q[j5] <= coef_low(
-          j5, {{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_q[j5][DDC_PAIR_W-1]}}, x1_pair_q[j5]}
+          j5, $signed({{(DDC_TERM_W - DDC_PAIR_W) {x1_pair_q[j5][DDC_PAIR_W-1]}}, x1_pair_q[j5]})
       );
     end
   end
@@ -503,8 +513,20 @@ module dbd_ddc_hb (
   end
 
   // X4, ACCUMULATE
-  wire signed [DDC_ACC_W-1:0] center_term_i = {{(DDC_ACC_W - DDC_DATA_W) {x3_center_i[DDC_DATA_W-1]}}, x3_center_i} <<< DDC_CENTER_SHIFT;
-  wire signed [DDC_ACC_W-1:0] center_term_q = {{(DDC_ACC_W - DDC_DATA_W) {x3_center_q[DDC_DATA_W-1]}}, x3_center_q} <<< DDC_CENTER_SHIFT;
+  wire signed [DDC_ACC_W-1:0] center_term_i = $signed(
+      {
+        {(DDC_ACC_W - DDC_DATA_W - DDC_CENTER_SHIFT) {x3_center_i[DDC_DATA_W-1]}},
+        x3_center_i,
+        {DDC_CENTER_SHIFT{1'b0}}
+      }
+  );
+  wire signed [DDC_ACC_W-1:0] center_term_q = $signed(
+      {
+        {(DDC_ACC_W - DDC_DATA_W - DDC_CENTER_SHIFT) {x3_center_q[DDC_DATA_W-1]}},
+        x3_center_q,
+        {DDC_CENTER_SHIFT{1'b0}}
+      }
+  );
   reg signed [DDC_ACC_W-1:0] sum_i;
   reg signed [DDC_ACC_W-1:0] sum_q;
 
@@ -513,8 +535,10 @@ module dbd_ddc_hb (
     sum_i = center_term_i;
     sum_q = center_term_q;
     for (j7 = 0; j7 < DDC_NPAIR; j7 = j7 + 1) begin
-      sum_i = sum_i + {{(DDC_ACC_W - DDC_TERM_W) {x3_term_i[j7][DDC_TERM_W-1]}}, x3_term_i[j7]};
-      sum_q = sum_q + {{(DDC_ACC_W - DDC_TERM_W) {x3_term_q[j7][DDC_TERM_W-1]}}, x3_term_q[j7]};
+      sum_i = sum_i +
+          $signed({{(DDC_ACC_W - DDC_TERM_W) {x3_term_i[j7][DDC_TERM_W-1]}}, x3_term_i[j7]});
+      sum_q = sum_q +
+          $signed({{(DDC_ACC_W - DDC_TERM_W) {x3_term_q[j7][DDC_TERM_W-1]}}, x3_term_q[j7]});
     end
   end
 
@@ -537,13 +561,17 @@ module dbd_ddc_hb (
 
   // OUTPUT, GAIN 1/2
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DDC_DATA_W:0] out_round_i = {result_i[DDC_DATA_W-1], result_i} + (1 <<< (DDC_OUT_SHIFT - 1));
-  wire signed [DDC_DATA_W:0] out_round_q = {result_q[DDC_DATA_W-1], result_q} + (1 <<< (DDC_OUT_SHIFT - 1));
+  wire signed [DDC_DATA_W:0] out_round_i = $signed({result_i[DDC_DATA_W-1], result_i}) + OUT_HALF;
+  wire signed [DDC_DATA_W:0] out_round_q = $signed({result_q[DDC_DATA_W-1], result_q}) + OUT_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [OUT_W:0] out_wide_i = out_round_i[DDC_DATA_W:DDC_OUT_SHIFT];
-  wire signed [OUT_W:0] out_wide_q = out_round_q[DDC_DATA_W:DDC_OUT_SHIFT];
-  wire signed [DBD_SAMP_W-1:0] out_sat_i = (out_wide_i > OUT_MAX) ? SAMP_MAX : (out_wide_i < OUT_MIN) ? SAMP_MIN : out_wide_i[DBD_SAMP_W-1:0];
-  wire signed [DBD_SAMP_W-1:0] out_sat_q = (out_wide_q > OUT_MAX) ? SAMP_MAX : (out_wide_q < OUT_MIN) ? SAMP_MIN : out_wide_q[DBD_SAMP_W-1:0];
+  wire signed [OUT_W:0] out_wide_i = $signed(out_round_i[DDC_DATA_W:DDC_OUT_SHIFT]);
+  wire signed [OUT_W:0] out_wide_q = $signed(out_round_q[DDC_DATA_W:DDC_OUT_SHIFT]);
+  wire signed [DBD_SAMP_W-1:0] out_sat_i = (out_wide_i > OUT_MAX) ? SAMP_MAX : (out_wide_i < OUT_MIN) ? SAMP_MIN : $signed(
+      out_wide_i[DBD_SAMP_W-1:0]
+  );
+  wire signed [DBD_SAMP_W-1:0] out_sat_q = (out_wide_q > OUT_MAX) ? SAMP_MAX : (out_wide_q < OUT_MIN) ? SAMP_MIN : $signed(
+      out_wide_q[DBD_SAMP_W-1:0]
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,8 +584,8 @@ module dbd_ddc_hb (
       out_valid <= x4_valid && result_last && car_en;
       out_sf    <= x4_valid && result_last && car_en && x4_mark;
       if (x4_valid && result_last) begin
-        out_i   <= out_sat_i;
-        out_q   <= out_sat_q;
+        out_i   <= $unsigned(out_sat_i);
+        out_q   <= $unsigned(out_sat_q);
         out_sfn <= x4_sfn;
       end
     end

@@ -89,26 +89,29 @@ module dbd_ddc_mixer (
       .value(sine_mirror)
   );
 
-  reg [DDC_TRIG_W-1:0] cos_next;
-  reg [DDC_TRIG_W-1:0] sin_next;
+  // The table holds 101 to 32767, so both words are positive as signed values.
+  wire signed [DDC_TRIG_W-1:0] fine_value = $signed(sine_fine);
+  wire signed [DDC_TRIG_W-1:0] mirror_value = $signed(sine_mirror);
+  reg signed  [DDC_TRIG_W-1:0] cos_next;
+  reg signed  [DDC_TRIG_W-1:0] sin_next;
 
   always @(*) begin
     case (quadrant)
       2'd0: begin
-        cos_next = sine_mirror;
-        sin_next = sine_fine;
+        cos_next = mirror_value;
+        sin_next = fine_value;
       end
       2'd1: begin
-        cos_next = -sine_fine;
-        sin_next = sine_mirror;
+        cos_next = -fine_value;
+        sin_next = mirror_value;
       end
       2'd2: begin
-        cos_next = -sine_mirror;
-        sin_next = -sine_fine;
+        cos_next = -mirror_value;
+        sin_next = -fine_value;
       end
       default: begin
-        cos_next = sine_fine;
-        sin_next = -sine_mirror;
+        cos_next = fine_value;
+        sin_next = -mirror_value;
       end
     endcase
   end
@@ -137,8 +140,8 @@ module dbd_ddc_mixer (
   // own copy per slot, as in stage A
   (* keep *)
   always @(posedge clk) begin
-    b_i <= a_i;
-    b_q <= a_q;
+    b_i <= $signed(a_i);
+    b_q <= $signed(a_q);
   end
 
   always @(posedge clk) begin
@@ -219,8 +222,8 @@ module dbd_ddc_mixer (
 
   // SUM AND ROUND
   // The sums cannot leave 33 bits and the rounded result always fits 20 bits.
-  wire signed [DDC_PROD_W:0] sum_i = {prod_ic[DDC_PROD_W-1], prod_ic} + {prod_qs[DDC_PROD_W-1], prod_qs};
-  wire signed [DDC_PROD_W:0] sum_q = {prod_qc[DDC_PROD_W-1], prod_qc} - {prod_is[DDC_PROD_W-1], prod_is};
+  wire signed [DDC_PROD_W:0] sum_i = prod_ic + prod_qs;
+  wire signed [DDC_PROD_W:0] sum_q = prod_qc - prod_is;
   // The fraction bits below the result are dropped by the rounding.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [DDC_PROD_W:0] round_i = sum_i + (1 <<< (DDC_MIX_SHIFT - 1));

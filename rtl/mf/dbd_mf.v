@@ -108,9 +108,20 @@ module dbd_mf (
   wire [ENTRY_W-1:0] second = head1[car_head1];
   wire due = slot_en && cfg_car_en[slot_car] && (fifo_count[slot_car] >= {3'd0, need});
 
+  // PER-CARRIER SETTINGS
+  wire [MF_STEP_W-1:0] car_step[0:DBD_NCAR-1];
+  wire [1:0] car_rolloff[0:DBD_NCAR-1];
+
+  generate
+    for (c = 0; c < DBD_NCAR; c = c + 1) begin : g_setting
+      assign car_step[c]    = cfg_car_mfstep[c*MF_STEP_W+:MF_STEP_W];
+      assign car_rolloff[c] = cfg_car_rolloff[c*2+:2];
+    end
+  endgenerate
+
   // A step outside 1.0 to 2.0 is used as the nearer limit, so need stays 1 or 2.
-  wire [MF_STEP_W-1:0] step_raw = cfg_car_mfstep[car_phase*MF_STEP_W+:MF_STEP_W];
-  reg [MF_STEP_W-1:0] step;
+  wire [MF_STEP_W-1:0] step_raw = car_step[car_phase];
+  reg  [MF_STEP_W-1:0] step;
   always @(*) begin
     if (step_raw < STEP_MIN) begin
       step = STEP_MIN;
@@ -247,7 +258,7 @@ module dbd_mf (
   always @(posedge clk) begin
     stage_car[1] <= slot_car;
     stage_sfn[1] <= next_sfn;
-    stage_rolloff[1] <= cfg_car_rolloff[car_phase*2+:2];
+    stage_rolloff[1] <= car_rolloff[car_phase];
     for (t = 2; t <= LAST_STAGE; t = t + 1) begin
       stage_car[t] <= stage_car[t-1];
       stage_sfn[t] <= stage_sfn[t-1];

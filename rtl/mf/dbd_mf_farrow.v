@@ -22,15 +22,15 @@ module dbd_mf_farrow (
   localparam signed [Y2_W-1:0] Y_MAX = {
     {(Y2_W - DBD_SAMP_W + 1) {1'b0}}, {(DBD_SAMP_W - 1) {1'b1}}
   };
-  localparam signed [Y2_W-1:0] Y_MIN = {
-    {(Y2_W - DBD_SAMP_W + 1) {1'b1}}, {(DBD_SAMP_W - 1) {1'b0}}
-  };
+  localparam signed [Y2_W-1:0] Y_MIN = $signed(
+      {{(Y2_W - DBD_SAMP_W + 1) {1'b1}}, {(DBD_SAMP_W - 1) {1'b0}}}
+  );
 
   // POLYNOMIAL COEFFICIENTS, TWICE THEIR VALUE
-  wire signed [MF_D2_W-1:0] ex_m1 = {{(MF_D2_W - DBD_SAMP_W) {x_m1[DBD_SAMP_W-1]}}, x_m1};
-  wire signed [MF_D2_W-1:0] ex_0 = {{(MF_D2_W - DBD_SAMP_W) {x_0[DBD_SAMP_W-1]}}, x_0};
-  wire signed [MF_D2_W-1:0] ex_1 = {{(MF_D2_W - DBD_SAMP_W) {x_1[DBD_SAMP_W-1]}}, x_1};
-  wire signed [MF_D2_W-1:0] ex_2 = {{(MF_D2_W - DBD_SAMP_W) {x_2[DBD_SAMP_W-1]}}, x_2};
+  wire signed [MF_D2_W-1:0] ex_m1 = $signed({{(MF_D2_W - DBD_SAMP_W) {x_m1[DBD_SAMP_W-1]}}, x_m1});
+  wire signed [MF_D2_W-1:0] ex_0 = $signed({{(MF_D2_W - DBD_SAMP_W) {x_0[DBD_SAMP_W-1]}}, x_0});
+  wire signed [MF_D2_W-1:0] ex_1 = $signed({{(MF_D2_W - DBD_SAMP_W) {x_1[DBD_SAMP_W-1]}}, x_1});
+  wire signed [MF_D2_W-1:0] ex_2 = $signed({{(MF_D2_W - DBD_SAMP_W) {x_2[DBD_SAMP_W-1]}}, x_2});
   // d1 and d3 need 17 and 19 bits and are formed at the width of d2.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MF_D2_W-1:0] d1_next = ex_1 - ex_m1;
@@ -46,10 +46,10 @@ module dbd_mf_farrow (
 
   integer k;
   always @(posedge clk) begin
-    d1_q[2] <= d1_next[MF_D1_W-1:0];
+    d1_q[2] <= $signed(d1_next[MF_D1_W-1:0]);
     d2_q[2] <= d2_next;
-    d3_q    <= d3_next[MF_D3_W-1:0];
-    x0_q[2] <= x_0;
+    d3_q    <= $signed(d3_next[MF_D3_W-1:0]);
+    x0_q[2] <= $signed(x_0);
     mu_q[2] <= mu;
     for (k = 3; k <= 7; k = k + 1) begin
       d1_q[k] <= d1_q[k-1];
@@ -74,7 +74,7 @@ module dbd_mf_farrow (
   ) u_mult3 (
       .clk    (clk),
       .a      (d3_q),
-      .b      ({1'b0, mu_q[2]}),
+      .b      ($signed({1'b0, mu_q[2]})),
       .product(prod3)
   );
 
@@ -98,14 +98,16 @@ module dbd_mf_farrow (
   ) u_mult2 (
       .clk    (clk),
       .a      (a_q),
-      .b      ({1'b0, mu_q[5]}),
+      .b      ($signed({1'b0, mu_q[5]})),
       .product(prod2)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PH_W-1:0] round2 = prod2 + (1 <<< (MF_FAR_SHIFT - 1));
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [MF_HORNER_W-1:0] b_next = {{(MF_HORNER_W - MF_D1_W) {d1_q[7][MF_D1_W-1]}}, d1_q[7]} + $signed(
+  wire signed [MF_HORNER_W-1:0] b_next = $signed(
+      {{(MF_HORNER_W - MF_D1_W) {d1_q[7][MF_D1_W-1]}}, d1_q[7]}
+  ) + $signed(
       round2[MF_FAR_SHIFT+MF_HORNER_W-1:MF_FAR_SHIFT]
   );
   reg signed [MF_HORNER_W-1:0] b_q;
@@ -123,13 +125,15 @@ module dbd_mf_farrow (
   ) u_mult1 (
       .clk    (clk),
       .a      (b_q),
-      .b      ({1'b0, mu_q[8]}),
+      .b      ($signed({1'b0, mu_q[8]})),
       .product(prod1)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PH_W-1:0] round1 = prod1 + (1 <<< (MF_FAR_SHIFT - 1));
-  wire signed [Y2_W-1:0] twice_y = {{(Y2_W - DBD_SAMP_W - 1) {x0_q[10][DBD_SAMP_W-1]}}, x0_q[10], 1'b1} + $signed(
+  wire signed [Y2_W-1:0] twice_y = $signed(
+      {{(Y2_W - DBD_SAMP_W - 1) {x0_q[10][DBD_SAMP_W-1]}}, x0_q[10], 1'b1}
+  ) + $signed(
       round1[MF_FAR_SHIFT+Y2_W-1:MF_FAR_SHIFT]
   );
   /* verilator lint_on UNUSEDSIGNAL */

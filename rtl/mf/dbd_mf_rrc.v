@@ -26,9 +26,9 @@ module dbd_mf_rrc (
   localparam signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] OUT_MAX = {
     {(MF_RRC_ACC_W - MF_RRC_SHIFT - DBD_SAMP_W + 1) {1'b0}}, {(DBD_SAMP_W - 1) {1'b1}}
   };
-  localparam signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] OUT_MIN = {
-    {(MF_RRC_ACC_W - MF_RRC_SHIFT - DBD_SAMP_W + 1) {1'b1}}, {(DBD_SAMP_W - 1) {1'b0}}
-  };
+  localparam signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] OUT_MIN = $signed(
+      {{(MF_RRC_ACC_W - MF_RRC_SHIFT - DBD_SAMP_W + 1) {1'b1}}, {(DBD_SAMP_W - 1) {1'b0}}}
+  );
 
   // LANE CONTROL
   // Lane m holds z[m+1] of every carrier, the output m+1 samples before the new one. Each
@@ -126,13 +126,13 @@ module dbd_mf_rrc (
   wire signed [DBD_SAMP_W-1:0] tap_i[0:MF_RRC_TAPS-1];
   wire signed [DBD_SAMP_W-1:0] tap_q[0:MF_RRC_TAPS-1];
 
-  assign tap_i[0] = y_i;
-  assign tap_q[0] = y_q;
+  assign tap_i[0] = $signed(y_i);
+  assign tap_q[0] = $signed(y_q);
 
   generate
     for (m = 1; m < MF_RRC_TAPS; m = m + 1) begin : g_tap
-      assign tap_i[m] = old_line[(m-1)*LANE_W+:DBD_SAMP_W];
-      assign tap_q[m] = old_line[(m-1)*LANE_W+DBD_SAMP_W+:DBD_SAMP_W];
+      assign tap_i[m] = $signed(old_line[(m-1)*LANE_W+:DBD_SAMP_W]);
+      assign tap_q[m] = $signed(old_line[(m-1)*LANE_W+DBD_SAMP_W+:DBD_SAMP_W]);
     end
   endgenerate
 
@@ -142,11 +142,19 @@ module dbd_mf_rrc (
   integer p;
   always @(posedge clk) begin
     for (p = 0; p < MF_RRC_HALF; p = p + 1) begin
-      pair_i[p] <= {tap_i[p][DBD_SAMP_W-1], tap_i[p]} + {tap_i[MF_RRC_TAPS-1-p][DBD_SAMP_W-1], tap_i[MF_RRC_TAPS-1-p]};
-      pair_q[p] <= {tap_q[p][DBD_SAMP_W-1], tap_q[p]} + {tap_q[MF_RRC_TAPS-1-p][DBD_SAMP_W-1], tap_q[MF_RRC_TAPS-1-p]};
+      pair_i[p] <= $signed(
+          {tap_i[p][DBD_SAMP_W-1], tap_i[p]}
+      ) + $signed(
+          {tap_i[MF_RRC_TAPS-1-p][DBD_SAMP_W-1], tap_i[MF_RRC_TAPS-1-p]}
+      );
+      pair_q[p] <= $signed(
+          {tap_q[p][DBD_SAMP_W-1], tap_q[p]}
+      ) + $signed(
+          {tap_q[MF_RRC_TAPS-1-p][DBD_SAMP_W-1], tap_q[MF_RRC_TAPS-1-p]}
+      );
     end
-    pair_i[MF_RRC_HALF] <= {tap_i[MF_RRC_HALF][DBD_SAMP_W-1], tap_i[MF_RRC_HALF]};
-    pair_q[MF_RRC_HALF] <= {tap_q[MF_RRC_HALF][DBD_SAMP_W-1], tap_q[MF_RRC_HALF]};
+    pair_i[MF_RRC_HALF] <= $signed({tap_i[MF_RRC_HALF][DBD_SAMP_W-1], tap_i[MF_RRC_HALF]});
+    pair_q[MF_RRC_HALF] <= $signed({tap_q[MF_RRC_HALF][DBD_SAMP_W-1], tap_q[MF_RRC_HALF]});
   end
 
   // COEFFICIENTS
@@ -176,7 +184,7 @@ module dbd_mf_rrc (
       ) u_mult_i (
           .clk    (clk),
           .a      (pair_i[m]),
-          .b      (coef[m*MF_COEF_W+:MF_COEF_W]),
+          .b      ($signed(coef[m*MF_COEF_W+:MF_COEF_W])),
           .product(prod_i[m])
       );
 
@@ -186,7 +194,7 @@ module dbd_mf_rrc (
       ) u_mult_q (
           .clk    (clk),
           .a      (pair_q[m]),
-          .b      (coef[m*MF_COEF_W+:MF_COEF_W]),
+          .b      ($signed(coef[m*MF_COEF_W+:MF_COEF_W])),
           .product(prod_q[m])
       );
     end
@@ -205,8 +213,10 @@ module dbd_mf_rrc (
       group_sum_i[g] = {MF_RRC_ACC_W{1'b0}};
       group_sum_q[g] = {MF_RRC_ACC_W{1'b0}};
       for (t = g * GROUP; t < g * GROUP + GROUP && t < NCOEF; t = t + 1) begin
-        group_sum_i[g] = group_sum_i[g] + {{(MF_RRC_ACC_W - MF_RRC_PROD_W) {prod_i[t][MF_RRC_PROD_W-1]}}, prod_i[t]};
-        group_sum_q[g] = group_sum_q[g] + {{(MF_RRC_ACC_W - MF_RRC_PROD_W) {prod_q[t][MF_RRC_PROD_W-1]}}, prod_q[t]};
+        group_sum_i[g] = group_sum_i[g] +
+            $signed({{(MF_RRC_ACC_W - MF_RRC_PROD_W) {prod_i[t][MF_RRC_PROD_W-1]}}, prod_i[t]});
+        group_sum_q[g] = group_sum_q[g] +
+            $signed({{(MF_RRC_ACC_W - MF_RRC_PROD_W) {prod_q[t][MF_RRC_PROD_W-1]}}, prod_q[t]});
       end
     end
   end
@@ -245,8 +255,12 @@ module dbd_mf_rrc (
   wire signed [MF_RRC_ACC_W-1:0] round_i = acc_i + (1 <<< (MF_RRC_SHIFT - 1));
   wire signed [MF_RRC_ACC_W-1:0] round_q = acc_q + (1 <<< (MF_RRC_SHIFT - 1));
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] wide_i = round_i[MF_RRC_ACC_W-1:MF_RRC_SHIFT];
-  wire signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] wide_q = round_q[MF_RRC_ACC_W-1:MF_RRC_SHIFT];
+  wire signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] wide_i = $signed(
+      round_i[MF_RRC_ACC_W-1:MF_RRC_SHIFT]
+  );
+  wire signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] wide_q = $signed(
+      round_q[MF_RRC_ACC_W-1:MF_RRC_SHIFT]
+  );
 
   always @(posedge clk) begin
     out_i <= (wide_i > OUT_MAX) ? OUT_MAX[DBD_SAMP_W-1:0] : (wide_i < OUT_MIN) ? OUT_MIN[DBD_SAMP_W-1:0] : wide_i[DBD_SAMP_W-1:0];
