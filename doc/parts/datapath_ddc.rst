@@ -140,8 +140,9 @@ The content of output k is centred on ADC sample 2^D k - 8 (2^D - 1), and the ou
 The content therefore lags the newest input of the output by 9 (2^D - 1) clocks at 80 MHz.
 
 The pipeline adds a fixed delay per stage.
-The mixer takes 5 clocks from the ADC ports to the stage 1 input, and each stage takes 5 clocks from its odd input to the next stage input (or to the output) when the engine is free.
-An output therefore leaves 5 + 5 D clocks after its last ADC sample, plus a few clocks in which a stage waits for the engine while lower stages are served.
+The mixer takes 6 clocks from the ADC ports to the stage 1 input, and each stage takes 6 clocks from its odd input to the next stage input (or to the output) when the engine is free.
+An output therefore leaves 6 + 6 D clocks after its last ADC sample, plus a few clocks in which a stage waits for the engine while lower stages are served.
+The NCO phase is added in two 16-bit halves one clock apart, and the halfband sum of the centre and five pair products is added in two clocks, so each costs one of these clocks.
 
 Unit test vectors
 ~~~~~~~~~~~~~~~~~

@@ -131,7 +131,7 @@ r = n mod 2^D, with n the number of the strobe sample in the epoch, is the round
 mu is the Farrow fraction of the marked output, and e is 1 when the marked ddc sample was the older of two samples read for it, otherwise 0.
 The last term is the centre of the RRC filter.
 A burst that starts S symbols after the strobe at the ADC therefore appears at ``mf_count`` close to the marked count + 2 S + 2 tau / T, and its samples leave the matched filter about tau plus the pipeline latency after they reached the ADC.
-The pipeline adds 5 + 5 D clocks in ``dbd_ddc`` (plus short waits for its halfband engine), 17 clocks in ``dbd_mf`` and the calendar wait, which is at most ceil(64 / (n_c - 1)) clocks per queued sample.
+The pipeline adds 6 + 6 D clocks in ``dbd_ddc`` (plus short waits for its halfband engine), 17 clocks in ``dbd_mf`` and the calendar wait, which is at most ceil(64 / (n_c - 1)) clocks per queued sample.
 Software sets ``CAR_DUEOFS`` from tau, this latency and the search half-width.
 
 Unit test vectors

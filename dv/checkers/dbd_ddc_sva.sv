@@ -58,10 +58,10 @@ module dbd_ddc_hb_sva (
     input logic [2:0] select_stage,
     input logic       in_valid,
     input logic       result_next,
-    input logic [2:0] x4_stage
+    input logic [2:0] x5_stage
 );
 
-  wire [6:0] stage_input = {7{result_next}} & (7'b1 << (x4_stage + 3'd1)) | {6'b0, in_valid};
+  wire [6:0] stage_input = {7{result_next}} & (7'b1 << (x5_stage + 3'd1)) | {6'b0, in_valid};
   wire [6:0] used_stages = (7'b1 << stages) - 7'b1;
 
   // The engine must read a pending stage before its next odd input shifts the odd line.
@@ -114,5 +114,5 @@ bind dbd_ddc_hb dbd_ddc_hb_sva u_dbd_ddc_hb_sva (
     .select_stage(select_stage),
     .in_valid    (in_valid),
     .result_next (result_next),
-    .x4_stage    (x4_stage)
+    .x5_stage    (x5_stage)
 );

@@ -118,14 +118,20 @@ module dbd_ddc_hb (
   reg [DDC_STAGE_W-1:0] x4_stage;
   reg x4_mark;
   reg [DBD_SFN_W-1:0] x4_sfn;
-  reg signed [DDC_ACC_W-1:0] x4_acc_i;
-  reg signed [DDC_ACC_W-1:0] x4_acc_q;
+  reg signed [DDC_ACC_W-1:0] x4_part_i[0:1];
+  reg signed [DDC_ACC_W-1:0] x4_part_q[0:1];
+  reg x5_valid;
+  reg [DDC_STAGE_W-1:0] x5_stage;
+  reg x5_mark;
+  reg [DBD_SFN_W-1:0] x5_sfn;
+  reg signed [DDC_ACC_W-1:0] x5_acc_i;
+  reg signed [DDC_ACC_W-1:0] x5_acc_q;
 
   // ROUND AND SATURATE THE ENGINE RESULT
   // The fraction bits below the result are dropped by the rounding.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DDC_ACC_W-1:0] round_i = x4_acc_i + (1 <<< (DDC_HB_SHIFT - 1));
-  wire signed [DDC_ACC_W-1:0] round_q = x4_acc_q + (1 <<< (DDC_HB_SHIFT - 1));
+  wire signed [DDC_ACC_W-1:0] round_i = x5_acc_i + (1 <<< (DDC_HB_SHIFT - 1));
+  wire signed [DDC_ACC_W-1:0] round_q = x5_acc_q + (1 <<< (DDC_HB_SHIFT - 1));
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [ROUND_W-1:0] wide_i = $signed(round_i[DDC_ACC_W-1:DDC_HB_SHIFT]);
   wire signed [ROUND_W-1:0] wide_q = $signed(round_q[DDC_ACC_W-1:DDC_HB_SHIFT]);
@@ -135,8 +141,8 @@ module dbd_ddc_hb (
   wire signed [DDC_DATA_W-1:0] result_q = (wide_q > WIDE_MAX) ? DATA_MAX : (wide_q < WIDE_MIN) ? DATA_MIN : $signed(
       wide_q[DDC_DATA_W-1:0]
   );
-  wire result_last = (x4_stage == last_stage);
-  wire result_next = x4_valid && !result_last;
+  wire result_last = (x5_stage == last_stage);
+  wire result_next = x5_valid && !result_last;
 
   // STAGE INPUTS
   reg stage_in_valid[0:DDC_NSTAGE-1];
@@ -153,11 +159,11 @@ module dbd_ddc_hb (
     stage_in_mark[0] = in_mark;
     stage_in_sfn[0] = in_sfn;
     for (s1 = 1; s1 < DDC_NSTAGE; s1 = s1 + 1) begin
-      stage_in_valid[s1] = result_next && (x4_stage == s1[DDC_STAGE_W-1:0] - 3'd1);
+      stage_in_valid[s1] = result_next && (x5_stage == s1[DDC_STAGE_W-1:0] - 3'd1);
       stage_in_i[s1] = result_i;
       stage_in_q[s1] = result_q;
-      stage_in_mark[s1] = x4_mark;
-      stage_in_sfn[s1] = x4_sfn;
+      stage_in_mark[s1] = x5_mark;
+      stage_in_sfn[s1] = x5_sfn;
     end
   end
 
@@ -512,7 +518,9 @@ module dbd_ddc_hb (
     end
   end
 
-  // X4, ACCUMULATE
+  // X4, PARTIAL SUMS
+  // The six terms are summed over two clocks, the centre and the two largest pairs first.
+  localparam SPLIT_PAIR = 3;
   wire signed [DDC_ACC_W-1:0] center_term_i = $signed(
       {
         {(DDC_ACC_W - DDC_DATA_W - DDC_CENTER_SHIFT) {x3_center_i[DDC_DATA_W-1]}},
@@ -527,18 +535,31 @@ module dbd_ddc_hb (
         {DDC_CENTER_SHIFT{1'b0}}
       }
   );
-  reg signed [DDC_ACC_W-1:0] sum_i;
-  reg signed [DDC_ACC_W-1:0] sum_q;
+  reg signed [DDC_ACC_W-1:0] wide_term_i[0:DDC_NPAIR-1];
+  reg signed [DDC_ACC_W-1:0] wide_term_q[0:DDC_NPAIR-1];
+  reg signed [DDC_ACC_W-1:0] part_i[0:1];
+  reg signed [DDC_ACC_W-1:0] part_q[0:1];
 
   integer j7;
   always @(*) begin
-    sum_i = center_term_i;
-    sum_q = center_term_q;
     for (j7 = 0; j7 < DDC_NPAIR; j7 = j7 + 1) begin
-      sum_i = sum_i +
+      wide_term_i[j7] =
           $signed({{(DDC_ACC_W - DDC_TERM_W) {x3_term_i[j7][DDC_TERM_W-1]}}, x3_term_i[j7]});
-      sum_q = sum_q +
+      wide_term_q[j7] =
           $signed({{(DDC_ACC_W - DDC_TERM_W) {x3_term_q[j7][DDC_TERM_W-1]}}, x3_term_q[j7]});
+    end
+    part_i[0] = center_term_i;
+    part_q[0] = center_term_q;
+    part_i[1] = {DDC_ACC_W{1'b0}};
+    part_q[1] = {DDC_ACC_W{1'b0}};
+    for (j7 = 0; j7 < DDC_NPAIR; j7 = j7 + 1) begin
+      if (j7 >= SPLIT_PAIR) begin
+        part_i[0] = part_i[0] + wide_term_i[j7];
+        part_q[0] = part_q[0] + wide_term_q[j7];
+      end else begin
+        part_i[1] = part_i[1] + wide_term_i[j7];
+        part_q[1] = part_q[1] + wide_term_q[j7];
+      end
     end
   end
 
@@ -554,9 +575,29 @@ module dbd_ddc_hb (
 
   always @(posedge clk) begin
     x4_stage <= x3_stage;
-    x4_sfn   <= x3_sfn;
-    x4_acc_i <= sum_i;
-    x4_acc_q <= sum_q;
+    x4_sfn <= x3_sfn;
+    x4_part_i[0] <= part_i[0];
+    x4_part_i[1] <= part_i[1];
+    x4_part_q[0] <= part_q[0];
+    x4_part_q[1] <= part_q[1];
+  end
+
+  // X5, ACCUMULATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x5_valid <= 1'b0;
+      x5_mark  <= 1'b0;
+    end else begin
+      x5_valid <= x4_valid && car_en;
+      x5_mark  <= x4_mark;
+    end
+  end
+
+  always @(posedge clk) begin
+    x5_stage <= x4_stage;
+    x5_sfn   <= x4_sfn;
+    x5_acc_i <= x4_part_i[0] + x4_part_i[1];
+    x5_acc_q <= x4_part_q[0] + x4_part_q[1];
   end
 
   // OUTPUT, GAIN 1/2
@@ -581,12 +622,12 @@ module dbd_ddc_hb (
       out_sf    <= 1'b0;
       out_sfn   <= {DBD_SFN_W{1'b0}};
     end else begin
-      out_valid <= x4_valid && result_last && car_en;
-      out_sf    <= x4_valid && result_last && car_en && x4_mark;
-      if (x4_valid && result_last) begin
+      out_valid <= x5_valid && result_last && car_en;
+      out_sf    <= x5_valid && result_last && car_en && x5_mark;
+      if (x5_valid && result_last) begin
         out_i   <= $unsigned(out_sat_i);
         out_q   <= $unsigned(out_sat_q);
-        out_sfn <= x4_sfn;
+        out_sfn <= x5_sfn;
       end
     end
   end

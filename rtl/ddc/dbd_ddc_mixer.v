@@ -25,18 +25,65 @@ module dbd_ddc_mixer (
   localparam QUAD_LSB = DDC_LUT_W - 2;
   localparam ROM_LAST = (1 << DDC_ROM_AW) - 1;
 
-  // NCO PHASE
-  reg  [DDC_PHASE_W-1:0] phase_q;
-  wire                   accept = in_valid && car_en;
+  // NCO PHASE, TWO HALVES
+  // The accumulator adds the low half in the clock of the sample and the high half, with the
+  // carry, one clock later, so the table index is taken in stage A from the high half.
+  localparam HALF_W = DDC_PHASE_W / 2;
+
+  reg  [HALF_W-1:0] phase_low;
+  reg               phase_carry;  // carry of the last low step, owed to the high half
+  reg               phase_step;  // a low step was taken in the last clock
+  reg  [HALF_W-1:0] phase_high;  // one step behind the low half
+  wire              accept = in_valid && car_en;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= {DDC_PHASE_W{1'b0}};
+      phase_low   <= {HALF_W{1'b0}};
+      phase_carry <= 1'b0;
+      phase_step  <= 1'b0;
+      phase_high  <= {HALF_W{1'b0}};
     end else if (!car_en) begin
-      phase_q <= {DDC_PHASE_W{1'b0}};
-    end else if (accept) begin
-      phase_q <= phase_q + car_nco;
+      phase_low   <= {HALF_W{1'b0}};
+      phase_carry <= 1'b0;
+      phase_step  <= 1'b0;
+      phase_high  <= {HALF_W{1'b0}};
+    end else begin
+      if (accept) begin
+        {phase_carry, phase_low} <= {1'b0, phase_low} + {1'b0, car_nco[HALF_W-1:0]};
+      end
+      phase_step <= accept;
+      if (phase_step) begin
+        phase_high <= phase_high + car_nco[DDC_PHASE_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, phase_carry};
+      end
     end
+  end
+
+  // STAGE P, SAMPLE WAITS FOR THE HIGH HALF
+  reg                  p_valid;
+  reg                  p_mark;
+  reg [ DBD_SFN_W-1:0] p_sfn;
+  reg [DBD_SAMP_W-1:0] p_i;
+  reg [DBD_SAMP_W-1:0] p_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_valid <= 1'b0;
+      p_mark  <= 1'b0;
+      p_sfn   <= {DBD_SFN_W{1'b0}};
+    end else begin
+      p_valid <= accept;
+      p_mark  <= accept && in_mark;
+      p_sfn   <= in_sfn;
+    end
+  end
+
+  // Every slot holds its own copy of the sample, which is the same in every slot. The keep
+  // attribute on a block of their own stops synthesis from merging the copies into one
+  // register that drives every slot's multipliers.
+  (* keep *)
+  always @(posedge clk) begin
+    p_i <= in_i;
+    p_q <= in_q;
   end
 
   // STAGE A, SAMPLE AND TABLE INDEX
@@ -53,23 +100,21 @@ module dbd_ddc_mixer (
       a_mark  <= 1'b0;
       a_sfn   <= {DBD_SFN_W{1'b0}};
     end else begin
-      a_valid <= accept;
-      a_mark  <= accept && in_mark;
-      a_sfn   <= in_sfn;
+      a_valid <= p_valid && car_en;
+      a_mark  <= p_mark && car_en;
+      a_sfn   <= p_sfn;
     end
   end
 
-  // Every slot holds its own copy of the sample, which is the same in every slot. The keep
-  // attribute on a block of their own stops synthesis from merging the copies into one
-  // register that drives every slot's multipliers.
+  // own copy per slot, as in stage P
   (* keep *)
   always @(posedge clk) begin
-    a_i <= in_i;
-    a_q <= in_q;
+    a_i <= p_i;
+    a_q <= p_q;
   end
 
   always @(posedge clk) begin
-    a_index <= phase_q[DDC_PHASE_W-1-:DDC_LUT_W];
+    a_index <= phase_high[HALF_W-1-:DDC_LUT_W];
   end
 
   // QUADRANT FOLD
@@ -137,7 +182,7 @@ module dbd_ddc_mixer (
     end
   end
 
-  // own copy per slot, as in stage A
+  // own copy per slot, as in stage P
   (* keep *)
   always @(posedge clk) begin
     b_i <= $signed(a_i);
