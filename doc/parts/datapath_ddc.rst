@@ -144,6 +144,52 @@ The mixer takes 6 clocks from the ADC ports to the stage 1 input, and each stage
 An output therefore leaves 6 + 6 D clocks after its last ADC sample, plus a few clocks in which a stage waits for the engine while lower stages are served.
 The NCO phase is added in two 16-bit halves one clock apart, and the halfband sum of the centre and five pair products is added in two clocks, so each costs one of these clocks.
 
+Arithmetic stages
+~~~~~~~~~~~~~~~~~
+
+Every multiplier and every accumulation is spread over at least two clocks.
+The table lists them for one slot, and each slot has its own copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Widths
+     - Clocks
+   * - NCO phase accumulator
+     - 32 bits as two 16-bit halves, the high half with the carry one clock later
+     - 2
+   * - Mixer products (4)
+     - 16 x 16 signed to 32 bits, two partial products and their sum
+     - 2
+   * - Mixer sum and rounding
+     - two 32-bit products to 33 bits
+     - 1, after the products
+   * - Halfband pre-add (5 pairs, I and Q)
+     - 20 + 20 to 21 bits
+     - 1
+   * - Halfband coefficient products (5 pairs, I and Q)
+     - 21 bits times a constant to 38 bits, a high and a low group of shifted terms, then their sum
+     - 2
+   * - Halfband accumulation (I and Q)
+     - centre and five products to 40 bits, two partial sums of three terms, then their sum
+     - 2
+   * - Rounding and saturation
+     - 40 to 20 bits, and 20 to 16 bits at the output
+     - 1, after the sum
+
+Storage
+~~~~~~~
+
+All state of a slot is in flops, and none of it is worth a RAM wrapper:
+
+* The NCO phase and the mixer pipeline change on every ADC sample.
+* The stage store holds 16 taps of I and Q at 20 bits per stage, 4,480 bits per slot and 35,840 bits for the block, which is most of its flops.
+  The engine reads the ten odd taps and the centre of one stage in a single clock for every output, and stage 1 shifts on every sample.
+  In a RAM the store would need a 440-bit word with a read-modify-write per stage input, or eleven banks of seven words, each far below the 4,096 bits from which the wrapper uses an SRAM macro.
+  One RAM shared by the eight slots cannot serve eight engines and their inputs in one clock.
+* The lane copies of the enable, odd and pending flags (about 300 bits per slot) exist to limit fanout into the stage store.
+
 Unit test vectors
 ~~~~~~~~~~~~~~~~~
 

@@ -134,6 +134,84 @@ A burst that starts S symbols after the strobe at the ADC therefore appears at `
 The pipeline adds 6 + 6 D clocks in ``dbd_ddc`` (plus short waits for its halfband engine), 17 clocks in ``dbd_mf`` and the calendar wait, which is at most ceil(64 / (n_c - 1)) clocks per queued sample.
 Software sets ``CAR_DUEOFS`` from tau, this latency and the search half-width.
 
+Arithmetic stages
+~~~~~~~~~~~~~~~~~
+
+Every multiplier and every accumulation of products is spread over at least two clocks.
+The Farrow figures hold for I and for Q, since each has its own interpolator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Widths
+     - Clocks
+   * - Farrow phase step mu + step
+     - 32 bits, one per due clock
+     - 1
+   * - Farrow differences d1, d2, d3
+     - 2, 5 and 4 shifted 16-bit terms to 17, 20 and 19 bits
+     - 1
+   * - Farrow products mu d3, mu a, mu b
+     - 17 x 19, 17 x 21 and 17 x 21 signed to 36, 38 and 38 bits, two partial products and their sum
+     - 2 each
+   * - Horner sums a, b and 2 y
+     - rounded product plus one term, 21 and 22 bits
+     - 1 each, after the product
+   * - RRC pre-add (16 pairs, I and Q)
+     - 16 + 16 to 17 bits
+     - 1
+   * - RRC products (17, I and Q)
+     - 17 x 16 signed to 33 bits, two partial products and their sum
+     - 2
+   * - RRC accumulation (I and Q)
+     - 17 products to 38 bits, four group sums of up to five, then the sum of the groups
+     - 2
+   * - Sample count
+     - 32-bit increment per output
+     - 1
+
+The phase step stays in one clock because its integer part sets the number of samples read at the carrier's next due clock, and that clock can be the next one.
+It is a single two-operand add.
+The Farrow differences are narrow sums of shifted copies of four samples, well inside a clock.
+
+Storage
+~~~~~~~
+
+Per-carrier state is placed by its access pattern:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Bits
+     - Access
+     - Where
+   * - Input FIFOs
+     - 8 x 16 x 35 = 4,480
+     - up to eight writes in one clock (one per carrier), the two oldest samples of the slot's carrier read in the decision clock
+     - flops
+   * - Farrow mu, need and history
+     - 8 x 160 = 1,280
+     - read and written on every due clock of the carrier, which can be every clock
+     - flops
+   * - RRC delay lines
+     - 32 lanes x 8 x 32 = 8,192
+     - each output reads 32 samples of its carrier and writes them back shifted, one lane per sample
+     - 32 ``dbd_ram_1r1w`` of 8 x 32 bits
+   * - Calendar
+     - 64 x 4 = 256
+     - one entry read every clock, and read or written by the configuration port
+     - flops
+   * - Sample counts
+     - 8 x 32 = 256
+     - read and incremented on every output
+     - flops
+
+Each RRC lane is below the 4,096 bits from which the wrapper uses an SRAM macro, so the lanes are flops in layout too.
+One wrapper of 8 words of 1,024 bits would need 32 two-port macros holding 256 bits each, which is larger than the flops it replaces.
+A FIFO RAM shared by the carriers would need eight write ports, and per-carrier FIFOs of 560 bits stay flops either way.
+
 Unit test vectors
 ~~~~~~~~~~~~~~~~~
 
