@@ -20,6 +20,7 @@ The superframe marker is timing state and is never dropped with its sample.
 When a dropped sample has ``ddc_mf_sf`` set, the FIFO holds the mark and its ``ddc_mf_sfn``, and the next sample of the carrier that is written carries the mark.
 If that sample has its own mark, or a later dropped sample is marked, the newer number is kept.
 A held mark is cleared with the rest of the carrier state while ``cfg_car_en[c]`` is low.
+A moved mark sits on a later sample than the filter delay below assumes, so the windows of that superframe are placed late by the dropped samples, and ``mf_ovf`` already reports the cause.
 
 Calendar
 ~~~~~~~~
