@@ -210,7 +210,7 @@ Per-carrier state is placed by its access pattern:
      - flops
 
 Each RRC lane is below the 4,096 bits from which the wrapper uses an SRAM macro, so the lanes are flops in layout too.
-One wrapper of 8 words of 1,024 bits would need 32 two-port macros holding 256 bits each, which is larger than the flops it replaces.
+One wrapper of 8 words of 1,024 bits would need 32 two-port macros of 64 x 32 bits, each holding 256 bits, and one such macro (about 0.053 mm2) is four times the area of 256 flops.
 A FIFO RAM shared by the carriers would need eight write ports, and per-carrier FIFOs of 560 bits stay flops either way.
 
 Unit test vectors
