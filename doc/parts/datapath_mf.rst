@@ -147,9 +147,9 @@ The Farrow figures hold for I and for Q, since each has its own interpolator.
    * - Operation
      - Widths
      - Clocks
-   * - Farrow phase step mu + step
-     - 32 bits, one per due clock
-     - 1
+   * - Farrow phase, T(k) = k step
+     - two 32-bit words per carrier, each advanced by twice the step in two 16-bit halves
+     - 2
    * - Farrow differences d1, d2, d3
      - 2, 5 and 4 shifted 16-bit terms to 17, 20 and 19 bits
      - 1
@@ -172,8 +172,9 @@ The Farrow figures hold for I and for Q, since each has its own interpolator.
      - 32-bit increment per output
      - 1
 
-The phase step stays in one clock because its integer part sets the number of samples read at the carrier's next due clock, and that clock can be the next one.
-It is a single two-operand add.
+The phase of output k is kept as T(k) = k step mod 4, which gives the mu and ``need`` of the rule above, because a carrier can be due in two consecutive clocks and a 32-bit step would otherwise have to finish in one.
+Even and odd outputs have their own word, each word moves on by twice the step with its high half one clock after its low half, and it is read again only two outputs later.
+mu of output k is T(k) mod 1, and need of output k + 1 is the difference of the integer parts of T(k + 1) and T(k), registered at the due clock of output k.
 The Farrow differences are narrow sums of shifted copies of four samples, well inside a clock.
 
 Storage
@@ -192,8 +193,8 @@ Per-carrier state is placed by its access pattern:
      - 8 x 16 x 35 = 4,480
      - up to eight writes in one clock (one per carrier), the two oldest samples of the slot's carrier read in the decision clock
      - flops
-   * - Farrow mu, need and history
-     - 8 x 160 = 1,280
+   * - Farrow phase words, need and history
+     - 8 x 196 = 1,568
      - read and written on every due clock of the carrier, which can be every clock
      - flops
    * - RRC delay lines

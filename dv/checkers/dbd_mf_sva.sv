@@ -13,7 +13,10 @@ module dbd_mf_sva (
     input logic [  7:0] mf_ovf,
     input logic         due,
     input logic [  2:0] slot_car,
-    input logic [  1:0] need
+    input logic [  1:0] need,
+    input logic         high_valid,
+    input logic [  3:0] high_index,
+    input logic [  3:0] phase_index
 );
 
   // CONFIGURATION PORT
@@ -44,6 +47,10 @@ module dbd_mf_sva (
   // SLOT DECISION
   a_step_range :
   assert property (@(posedge clk) disable iff (!rst_n) due |-> need == 2'd1 || need == 2'd2);
+
+  // A phase word is read only after the high half of its last step has been written.
+  a_phase_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) due |-> !(high_valid && high_index == phase_index));
 
   c_two_samples :
   cover property (@(posedge clk) disable iff (!rst_n) due && need == 2'd2);
@@ -134,7 +141,10 @@ bind dbd_mf dbd_mf_sva u_dbd_mf_sva (
     .mf_ovf        (mf_ovf),
     .due           (due),
     .slot_car      (slot_car),
-    .need          (need)
+    .need          (need),
+    .high_valid    (high_valid),
+    .high_index    (high_index),
+    .phase_index   (phase_index)
 );
 
 bind dbd_mf_fifo dbd_mf_fifo_sva u_dbd_mf_fifo_sva (

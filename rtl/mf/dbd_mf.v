@@ -40,6 +40,7 @@ module dbd_mf (
   localparam LINE_STAGE = 11;  // Farrow result and line write, roll-off to the coefficients
   localparam LAST_STAGE = 16;  // RRC result
   localparam [1:0] NEED_START = 2'd2;
+  localparam HALF_W = MF_STEP_W / 2;
   localparam [MF_STEP_W-1:0] STEP_MIN = 32'h4000_0000;  // 1.0
   localparam [MF_STEP_W-1:0] STEP_MAX = 32'h8000_0000;  // 2.0
 
@@ -97,7 +98,6 @@ module dbd_mf (
   endgenerate
 
   // CARRIER STATE
-  reg [MF_FRAC_W-1:0] mu_q[0:DBD_NCAR-1];
   reg [1:0] need_q[0:DBD_NCAR-1];
   reg [DBD_SAMP_W-1:0] hist_i[0:4*DBD_NCAR-1];  // entry 4c+k is h_k of carrier c
   reg [DBD_SAMP_W-1:0] hist_q[0:4*DBD_NCAR-1];
@@ -132,7 +132,96 @@ module dbd_mf (
     end
   end
 
-  wire [MF_STEP_W-1:0] phase_sum = {2'b00, mu_q[car_phase]} + step;
+  // FARROW PHASE
+  // Output k of a carrier sits at T(k) = k step (Q2.30, mod 4). Even and odd outputs keep
+  // their own phase word, and each word moves on by twice the step over two clocks, the low
+  // half in the due clock and the high half with its carry in the next. A word is read again
+  // two outputs later, never before its high half has landed, so the accumulator needs no
+  // bypass. Only the integer part of the other word, which gives the next need, is taken
+  // from the high half in flight when the carrier was also due in the last clock.
+  reg [MF_STEP_W-1:0] phase_word[0:2*DBD_NCAR-1];  // entry 2c+1 holds the odd outputs
+  reg [DBD_NCAR-1:0] phase_odd;  // the next output of the carrier is odd
+  reg [DBD_NCAR-1:0] phase_fresh;  // no output yet in this epoch
+  reg high_valid;
+  reg [DBD_CAR_W:0] high_index;
+  reg high_carry;
+  reg [HALF_W-1:0] high_step;
+
+  wire [DBD_CAR_W:0] phase_index = {car_phase, phase_odd[car_phase]};
+  wire [DBD_CAR_W:0] other_index = {car_phase, !phase_odd[car_phase]};
+  wire [MF_STEP_W-1:0] phase_now = phase_word[phase_index];
+  wire [MF_STEP_W-1:0] step_twice = {step[MF_STEP_W-2:0], 1'b0};
+  wire [HALF_W:0] low_sum = {1'b0, phase_now[HALF_W-1:0]} + {1'b0, step_twice[HALF_W-1:0]};
+  wire [   HALF_W-1:0] high_sum = phase_word[high_index][MF_STEP_W-1:HALF_W] + high_step
+      + {{(HALF_W - 1) {1'b0}}, high_carry};
+  wire other_in_flight = high_valid && (high_index == other_index);
+
+  // integer part of T(k+1), which with that of T(k) gives the need of the next output
+  reg [1:0] next_int;
+  always @(*) begin
+    if (phase_fresh[car_phase]) begin
+      next_int = step[MF_STEP_W-1-:2];
+    end else if (other_in_flight) begin
+      next_int = high_sum[HALF_W-1-:2];
+    end else begin
+      next_int = phase_word[other_index][MF_STEP_W-1-:2];
+    end
+  end
+
+  wire [1:0] next_need = next_int - phase_now[MF_STEP_W-1-:2];
+
+  integer w;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (w = 0; w < 2 * DBD_NCAR; w = w + 1) begin
+        phase_word[w] <= {MF_STEP_W{1'b0}};
+      end
+      for (w = 0; w < DBD_NCAR; w = w + 1) begin
+        need_q[w] <= NEED_START;
+      end
+      phase_odd   <= {DBD_NCAR{1'b0}};
+      phase_fresh <= {DBD_NCAR{1'b1}};
+      high_valid  <= 1'b0;
+      high_index  <= {(DBD_CAR_W + 1) {1'b0}};
+      high_carry  <= 1'b0;
+      high_step   <= {HALF_W{1'b0}};
+    end else begin
+      high_valid <= due;
+      high_index <= phase_index;
+      high_carry <= low_sum[HALF_W];
+      high_step  <= step_twice[MF_STEP_W-1:HALF_W];
+      for (w = 0; w < DBD_NCAR; w = w + 1) begin
+        if (!cfg_car_en[w]) begin
+          phase_word[2*w]   <= {MF_STEP_W{1'b0}};
+          phase_word[2*w+1] <= {MF_STEP_W{1'b0}};
+          phase_odd[w]      <= 1'b0;
+          phase_fresh[w]    <= 1'b1;
+          need_q[w]         <= NEED_START;
+        end else begin
+          if (high_valid && high_index == {w[DBD_CAR_W-1:0], 1'b0}) begin
+            phase_word[2*w][MF_STEP_W-1:HALF_W] <= high_sum;
+          end
+          if (high_valid && high_index == {w[DBD_CAR_W-1:0], 1'b1}) begin
+            phase_word[2*w+1][MF_STEP_W-1:HALF_W] <= high_sum;
+          end
+          if (due && slot_car == w[DBD_CAR_W-1:0]) begin
+            if (phase_odd[w]) begin
+              phase_word[2*w+1][HALF_W-1:0] <= low_sum[HALF_W-1:0];
+            end else begin
+              phase_word[2*w][HALF_W-1:0] <= low_sum[HALF_W-1:0];
+            end
+            // The first output is at T(0) = 0, and T(1) is the step itself.
+            if (phase_fresh[w]) begin
+              phase_word[2*w+1] <= step;
+            end
+            phase_odd[w]   <= !phase_odd[w];
+            phase_fresh[w] <= 1'b0;
+            need_q[w]      <= next_need;
+          end
+        end
+      end
+    end
+  end
 
   reg [DBD_SAMP_W-1:0] next_i[0:3];
   reg [DBD_SAMP_W-1:0] next_q[0:3];
@@ -191,10 +280,6 @@ module dbd_mf (
   integer n;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (n = 0; n < DBD_NCAR; n = n + 1) begin
-        mu_q[n]   <= {MF_FRAC_W{1'b0}};
-        need_q[n] <= NEED_START;
-      end
       for (n = 0; n < 4 * DBD_NCAR; n = n + 1) begin
         hist_i[n] <= {DBD_SAMP_W{1'b0}};
         hist_q[n] <= {DBD_SAMP_W{1'b0}};
@@ -202,24 +287,20 @@ module dbd_mf (
     end else begin
       for (n = 0; n < DBD_NCAR; n = n + 1) begin
         if (!cfg_car_en[n]) begin
-          mu_q[n] <= {MF_FRAC_W{1'b0}};
-          need_q[n] <= NEED_START;
-          hist_i[4*n] <= {DBD_SAMP_W{1'b0}};
+          hist_i[4*n]   <= {DBD_SAMP_W{1'b0}};
           hist_i[4*n+1] <= {DBD_SAMP_W{1'b0}};
           hist_i[4*n+2] <= {DBD_SAMP_W{1'b0}};
           hist_i[4*n+3] <= {DBD_SAMP_W{1'b0}};
-          hist_q[4*n] <= {DBD_SAMP_W{1'b0}};
+          hist_q[4*n]   <= {DBD_SAMP_W{1'b0}};
           hist_q[4*n+1] <= {DBD_SAMP_W{1'b0}};
           hist_q[4*n+2] <= {DBD_SAMP_W{1'b0}};
           hist_q[4*n+3] <= {DBD_SAMP_W{1'b0}};
         end else if (due && slot_car == n[DBD_CAR_W-1:0]) begin
-          mu_q[n] <= phase_sum[MF_FRAC_W-1:0];
-          need_q[n] <= phase_sum[MF_STEP_W-1:MF_FRAC_W];
-          hist_i[4*n] <= next_i[0];
+          hist_i[4*n]   <= next_i[0];
           hist_i[4*n+1] <= next_i[1];
           hist_i[4*n+2] <= next_i[2];
           hist_i[4*n+3] <= next_i[3];
-          hist_q[4*n] <= next_q[0];
+          hist_q[4*n]   <= next_q[0];
           hist_q[4*n+1] <= next_q[1];
           hist_q[4*n+2] <= next_q[2];
           hist_q[4*n+3] <= next_q[3];
@@ -278,7 +359,7 @@ module dbd_mf (
       x_i[u] <= next_i[u];
       x_q[u] <= next_q[u];
     end
-    x_mu <= mu_q[car_phase][MF_FRAC_W-1-:MF_MU_W];
+    x_mu <= phase_now[MF_FRAC_W-1-:MF_MU_W];
   end
 
   wire [DBD_SAMP_W-1:0] y_i;

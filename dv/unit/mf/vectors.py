@@ -70,6 +70,11 @@ def profile(seed_name, rng):
         streams = [Stream(2, 1e6, 1, 9000), Stream(5, 2e6, 0, 9000), Stream(6, 4e6, 2, 9000)]
         clocks = 12000
         toggles = [(SETTLE + 6000, 5, 0), (SETTLE + 6100, 5, 1)]
+    elif seed_name == 'back_to_back':
+        # carrier 0 holds two of every three entries, see adjacent_calendar
+        streams = [Stream(0, 16e6, 1, 9000), Stream(3, 3e6, 2, 9000), Stream(5, 1e6, 0, 9000)]
+        clocks = 20000
+        toggles = [(SETTLE + 9000, 0, 0), (SETTLE + 9037, 0, 1)]
     elif seed_name == 'illegal_steps':
         # steps outside 1.0 to 2.0 run as the nearer limit, next to a carrier with a legal step
         streams = [Stream(0, 1e6, 1, 9000, step=0x2000_0000), Stream(2, 3e6, 2, 9000, step=0xC000_0000),
@@ -97,7 +102,7 @@ def build(seed_name):
     rng = gen.rng_for('mf/' + seed_name)
     streams, clocks, toggles = profile(seed_name, rng)
     needs = {s.carrier: s.entries() for s in streams if s.calendar}
-    calendar = mf.build_calendar(needs)
+    calendar = adjacent_calendar() if seed_name == 'back_to_back' else mf.build_calendar(needs)
 
     # input arrival clocks with jitter of a few clocks, at most one sample per 2 clocks
     arrivals = {}
@@ -114,6 +119,18 @@ def build(seed_name):
     if seed_name == 'overflow_at_strobe':
         strobe_clocks = overflow_plan(5, calendar, arrivals, toggles, plan)
     return streams, plan, arrivals, toggles, strobe_clocks, SETTLE + clocks
+
+
+def adjacent_calendar():
+    """Carrier 0 in two adjacent entries of every three, so it is often due in consecutive
+    clocks, and carriers 3 and 5 in turn in the third."""
+    words = []
+    for entry in range(mf.CALENDAR):
+        if entry % 3 != 2:
+            words.append(8 | 0)
+        else:
+            words.append(8 | (3 if (entry // 3) % 2 == 0 else 5))
+    return words
 
 
 def overflow_plan(car, calendar, arrivals, toggles, plan):
