@@ -186,7 +186,7 @@ All state of a slot is in flops, and none of it is worth a RAM wrapper:
 * The NCO phase and the mixer pipeline change on every ADC sample.
 * The stage store holds 16 taps of I and Q at 20 bits per stage, 4,480 bits per slot and 35,840 bits for the block, which is most of its flops.
   The engine reads the ten odd taps and the centre of one stage in a single clock for every output, and stage 1 shifts on every sample.
-  In a RAM the store would need a 440-bit word with a read-modify-write per stage input, or eleven banks of seven words, each far below the 4,096 bits from which the wrapper uses an SRAM macro.
+  In a RAM the store would need a 640-bit word per stage with a read-modify-write per stage input, or eleven banks of seven words, each far below the 4,096 bits from which the wrapper uses an SRAM macro.
   One RAM shared by the eight slots cannot serve eight engines and their inputs in one clock.
 * The lane copies of the enable, odd and pending flags (about 300 bits per slot) exist to limit fanout into the stage store.
 
