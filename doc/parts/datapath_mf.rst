@@ -16,6 +16,12 @@ A sample that finds its FIFO holding 16 samples at the start of the clock is dro
 Samples read in the same clock do not make room for it.
 A correct calendar never lets a FIFO fill, so an overflow is a configuration error that ``dbd_out`` counts.
 
+The superframe marker is timing state and is never dropped with its sample.
+When a dropped sample has ``ddc_mf_sf`` set, the FIFO holds the mark and its ``ddc_mf_sfn``, and the next sample of the carrier that is written carries the mark.
+If that sample has its own mark, or a later dropped sample is marked, the newer number is kept.
+A held mark is cleared with the rest of the carrier state while ``cfg_car_en[c]`` is low.
+A moved mark sits on a later sample than the filter delay below assumes, so the windows of that superframe are placed late by the dropped samples, and ``mf_ovf`` already reports the cause.
+
 Calendar
 ~~~~~~~~
 
@@ -101,7 +107,7 @@ The interleaving of carriers follows the calendar and the FIFO levels, and it is
 ``mf_count`` is the number of samples of the carrier since reset or since its last enable, this one included, so the first sample of an epoch carries 1.
 The count is 32 bits and wraps.
 
-An output carries the superframe mark when one of the samples read for it had ``ddc_mf_sf`` set, and ``mf_sfn`` is that sample's ``ddc_mf_sfn``.
+An output carries the superframe mark when one of the samples read for it had ``ddc_mf_sf`` set or received a held mark, and ``mf_sfn`` is that sample's number.
 If both samples read for it are marked, the newer one gives the number.
 
 Disable and enable
@@ -126,8 +132,87 @@ r = n mod 2^D, with n the number of the strobe sample in the epoch, is the round
 mu is the Farrow fraction of the marked output, and e is 1 when the marked ddc sample was the older of two samples read for it, otherwise 0.
 The last term is the centre of the RRC filter.
 A burst that starts S symbols after the strobe at the ADC therefore appears at ``mf_count`` close to the marked count + 2 S + 2 tau / T, and its samples leave the matched filter about tau plus the pipeline latency after they reached the ADC.
-The pipeline adds 5 + 5 D clocks in ``dbd_ddc`` (plus short waits for its halfband engine), 17 clocks in ``dbd_mf`` and the calendar wait, which is at most ceil(64 / (n_c - 1)) clocks per queued sample.
+The pipeline adds 6 + 6 D clocks in ``dbd_ddc`` (plus short waits for its halfband engine), 17 clocks in ``dbd_mf`` and the calendar wait, which is at most ceil(64 / (n_c - 1)) clocks per queued sample.
 Software sets ``CAR_DUEOFS`` from tau, this latency and the search half-width.
+
+Arithmetic stages
+~~~~~~~~~~~~~~~~~
+
+Every multiplier and every accumulation of products is spread over at least two clocks.
+The Farrow figures hold for I and for Q, since each has its own interpolator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Widths
+     - Clocks
+   * - Farrow phase, T(k) = k step
+     - two 32-bit words per carrier, each advanced by twice the step in two 16-bit halves
+     - 2
+   * - Farrow differences d1, d2, d3
+     - 2, 5 and 4 shifted 16-bit terms to 17, 20 and 19 bits
+     - 1
+   * - Farrow products mu d3, mu a, mu b
+     - 17 x 19, 17 x 21 and 17 x 21 signed to 36, 38 and 38 bits, two partial products and their sum
+     - 2 each
+   * - Horner sums a, b and 2 y
+     - rounded product plus one term, 21 and 22 bits
+     - 1 each, after the product
+   * - RRC pre-add (16 pairs, I and Q)
+     - 16 + 16 to 17 bits
+     - 1
+   * - RRC products (17, I and Q)
+     - 17 x 16 signed to 33 bits, two partial products and their sum
+     - 2
+   * - RRC accumulation (I and Q)
+     - 17 products to 38 bits, four group sums of up to five, then the sum of the groups
+     - 2
+   * - Sample count
+     - 32-bit increment per output
+     - 1
+
+The phase of output k is kept as T(k) = k step mod 4, which gives the mu and ``need`` of the rule above, because a carrier can be due in two consecutive clocks and a 32-bit step would otherwise have to finish in one.
+Even and odd outputs have their own word, each word moves on by twice the step with its high half one clock after its low half, and it is read again only two outputs later.
+mu of output k is T(k) mod 1, and need of output k + 1 is the difference of the integer parts of T(k + 1) and T(k), registered at the due clock of output k.
+The Farrow differences are narrow sums of shifted copies of four samples, well inside a clock.
+
+Storage
+~~~~~~~
+
+Per-carrier state is placed by its access pattern:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Bits
+     - Access
+     - Where
+   * - Input FIFOs
+     - 8 x 16 x 35 = 4,480
+     - up to eight writes in one clock (one per carrier), the two oldest samples of the slot's carrier read in the decision clock
+     - flops
+   * - Farrow phase words, need and history
+     - 8 x 196 = 1,568
+     - read and written on every due clock of the carrier, which can be every clock
+     - flops
+   * - RRC delay lines
+     - 32 lanes x 8 x 32 = 8,192
+     - each output reads 32 samples of its carrier and writes them back shifted, one lane per sample
+     - 32 ``dbd_ram_1r1w`` of 8 x 32 bits
+   * - Calendar
+     - 64 x 4 = 256
+     - one entry read every clock, and read or written by the configuration port
+     - flops
+   * - Sample counts
+     - 8 x 32 = 256
+     - read and incremented on every output
+     - flops
+
+Each RRC lane is below the 4,096 bits from which the wrapper uses an SRAM macro, so the lanes are flops in layout too.
+One wrapper of 8 words of 1,024 bits would need 32 two-port macros of 64 x 32 bits, each holding 256 bits, and one such macro (about 0.053 mm2) is four times the area of 256 flops.
+A FIFO RAM shared by the carriers would need eight write ports, and per-carrier FIFOs of 560 bits stay flops either way.
 
 Unit test vectors
 ~~~~~~~~~~~~~~~~~
@@ -184,6 +269,8 @@ After the last line the testbench runs 2,000 idle clocks.
 ``O`` lines of one carrier are in output order.
 ``opt`` is 1 when the output may be missing because EN falls soon after it: its newest input sample is in a clock fewer than 128 clocks before the first clock with the carrier disabled.
 An epoch in which the carrier has no calendar entry from start to end has no ``O`` line, and its ``V`` count is the number of input samples beyond 16.
+A carrier can also start an epoch with no calendar entry and get its entries by ``W`` lines in a pause of its input that is long enough to empty the FIFO.
+Its first 16 samples are then accepted, the samples up to the pause are dropped and counted in ``V``, and the ``O`` lines follow from the accepted samples with their marks moved as above.
 In every other epoch the calendar keeps to the rule above and the ``V`` count is 0.
 The testbench compares every output bit-exact and in order per carrier, checks each configuration answer and counts overflow pulses per epoch.
 When an epoch ends, its unmatched ``O`` lines must all have ``opt`` set, and at the end of the run every line must be matched.

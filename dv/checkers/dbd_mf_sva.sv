@@ -13,7 +13,10 @@ module dbd_mf_sva (
     input logic [  7:0] mf_ovf,
     input logic         due,
     input logic [  2:0] slot_car,
-    input logic [  1:0] need
+    input logic [  1:0] need,
+    input logic         high_valid,
+    input logic [  3:0] high_index,
+    input logic [  3:0] phase_index
 );
 
   // CONFIGURATION PORT
@@ -44,6 +47,10 @@ module dbd_mf_sva (
   // SLOT DECISION
   a_step_range :
   assert property (@(posedge clk) disable iff (!rst_n) due |-> need == 2'd1 || need == 2'd2);
+
+  // A phase word is read only after the high half of its last step has been written.
+  a_phase_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) due |-> !(high_valid && high_index == phase_index));
 
   c_two_samples :
   cover property (@(posedge clk) disable iff (!rst_n) due && need == 2'd2);
@@ -76,7 +83,11 @@ module dbd_mf_fifo_sva (
     input logic [1:0] pop,
     input logic [4:0] count,
     input logic       full,
-    input logic       overflow
+    input logic       overflow,
+    input logic       in_mark,
+    input logic       held_mark,
+    input logic       write,
+    input logic       write_mark
 );
 
   a_pop_available :
@@ -99,6 +110,20 @@ module dbd_mf_fifo_sva (
   a_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) !car_en |=> count == 5'd0);
 
+  // MARK ON OVERFLOW
+  a_mark_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (car_en && in_valid && full && in_mark) |=> held_mark || !car_en);
+
+  a_mark_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (write && held_mark) |-> write_mark);
+
+  a_mark_released :
+  assert property (@(posedge clk) disable iff (!rst_n) write |=> !held_mark);
+
+  c_mark_held :
+  cover property (@(posedge clk) disable iff (!rst_n) write && held_mark);
+
 endmodule
 
 bind dbd_mf dbd_mf_sva u_dbd_mf_sva (
@@ -116,16 +141,23 @@ bind dbd_mf dbd_mf_sva u_dbd_mf_sva (
     .mf_ovf        (mf_ovf),
     .due           (due),
     .slot_car      (slot_car),
-    .need          (need)
+    .need          (need),
+    .high_valid    (high_valid),
+    .high_index    (high_index),
+    .phase_index   (phase_index)
 );
 
 bind dbd_mf_fifo dbd_mf_fifo_sva u_dbd_mf_fifo_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .car_en  (car_en),
-    .in_valid(in_valid),
-    .pop     (pop),
-    .count   (count),
-    .full    (full),
-    .overflow(overflow)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .car_en    (car_en),
+    .in_valid  (in_valid),
+    .pop       (pop),
+    .count     (count),
+    .full      (full),
+    .overflow  (overflow),
+    .in_mark   (in_mark),
+    .held_mark (held_mark),
+    .write     (write),
+    .write_mark(write_mark)
 );
