@@ -107,7 +107,7 @@ A row whose test is not written yet says so and is also in the known-issues list
    * - DR-19
      - A window whose superframe marker was never latched (carrier enabled after the strobe) waited four superframes at the head of its carrier's queue.
      - minor
-     - A marker number is marked missed while the carrier is disabled, and its windows are dropped as 'carrier disabled'. A marker lost to an mf FIFO overflow is still not seen.
+     - A marker number is marked missed while the carrier is disabled, and its windows are dropped as 'carrier disabled'. A marker on a sample dropped by an mf FIFO overflow is covered by DR-29.
      - det unit seed ``missed_marker``
    * - DR-20
      - A matrix or directory write between a header's copy of the code directory entry and its admission transfer was accepted, so the burst could decode with rows it never saw.
@@ -155,3 +155,13 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - Low and high halves with a registered carry. The estimate takes 5 clocks more, 580 at L0 = 96.
      - every ``unit lre`` seed, bit-exact to the model; top-level ``one_carrier_qpsk`` and ``mixed_rates``
+   * - DR-29
+     - A marked sample dropped by a full mf input FIFO lost its superframe marker, so det waited four superframes for the next marker of that number (run confirmed on the old RTL).
+     - serious
+     - The FIFO holds a dropped marker and its number and writes them with the carrier's next accepted sample. A newer marker wins, and a held marker is cleared while the carrier is disabled.
+     - mf unit seed ``overflow_at_strobe``; checker properties ``a_mark_held``, ``a_mark_written`` and ``a_mark_released``
+   * - DR-30
+     - The ddc NCO phase, the six-term halfband sum and the mf Farrow phase were each added in one clock, against the two-stage rule.
+     - minor
+     - Each is split over two clocks with the same values. The ddc mixer and each halfband stage take one clock more, and the mf Farrow phase is kept as even and odd words so its latency is unchanged.
+     - every ``unit ddc`` and ``unit mf`` seed, bit-exact to the model; mf seed ``back_to_back`` (a carrier due in consecutive clocks) with checker ``a_phase_landed``
