@@ -11,7 +11,7 @@ Conventions
 
 * A ``valid`` without a ``ready`` is a pulse that the receiver must take in that clock.
 * A ``valid``/``ready`` pair transfers when both are high. ``valid`` is held with stable fields until it transfers.
-* A ``req``/``gnt`` pair to a shared RAM port transfers when both are high. ``req`` is held with stable fields until granted. Read data is valid on ``rvalid`` exactly two clocks after the grant.
+* A ``req``/``gnt`` pair to a shared RAM port transfers when both are high. ``req`` is held with stable fields until granted. Read data is valid on ``rvalid`` exactly three clocks after the grant.
 * Every RAM sits behind ``dbd_ram_sp`` or ``dbd_ram_1r1w``, whose read data appears one clock after the read address.
 * Every unit takes ``clk`` and ``rst_n`` (the synchronized reset) and resets its control state.
 

@@ -35,7 +35,9 @@ The port serves one access per clock. The requesters, highest priority first, ar
      - ``out_rd_page``, ``out_rd_word`` (0 to 23)
 
 A grant is combinational: ``sch_dmp_gnt``, ``sch_ldpc_wgnt``, ``sch_ldpc_rgnt`` or ``sch_out_gnt`` is high in the clock in which the request is high and no higher request is.
-The write takes place one clock after the grant. Read data appears on ``sch_ldpc_rvalid`` or ``sch_out_rvalid`` exactly two clocks after the grant.
+The page table is read in the grant clock, and the buffer RAM is accessed in the next clock, so a write takes place one clock after its grant.
+The RAM read data is registered in sch before it leaves the unit, because the SRAM macros take most of the period from clock to data.
+Read data therefore appears on ``sch_ldpc_rvalid`` or ``sch_out_rvalid``, with ``sch_ldpc_rdata`` or ``sch_out_rdata``, exactly three clocks after the grant, and a read can be granted in every clock.
 Because every access goes through the one port in grant order, a read granted after a write of the same word returns the written data.
 The codeword in decode is the one dispatched last, from the dispatch transfer to its ``ldpc_done_valid``. ldpc must not access the buffer outside that interval.
 

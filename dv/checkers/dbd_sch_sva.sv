@@ -57,13 +57,13 @@ module dbd_sch_sva #(
   a_dmp_priority :
   assert property (@(posedge clk) disable iff (!rst_n) dmp_wr_req |-> sch_dmp_gnt);
   a_ldpc_rdata :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_ldpc_rgnt |-> ##2 sch_ldpc_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) sch_ldpc_rgnt |-> ##3 sch_ldpc_rvalid);
   a_ldpc_rvalid_src :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_ldpc_rvalid |-> $past(sch_ldpc_rgnt, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) sch_ldpc_rvalid |-> $past(sch_ldpc_rgnt, 3));
   a_out_rdata :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_out_gnt |-> ##2 sch_out_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) sch_out_gnt |-> ##3 sch_out_rvalid);
   a_out_rvalid_src :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_out_rvalid |-> $past(sch_out_gnt, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) sch_out_rvalid |-> $past(sch_out_gnt, 3));
   a_out_word :
   assert property (@(posedge clk) disable iff (!rst_n) out_rd_req |-> out_rd_word < 24);
   a_dmp_live :

@@ -77,9 +77,9 @@ module dbd_ldpc_ctrl (
   output wire [DBD_MTX_AW-1:0] dec_base;
   output wire [DBD_LAYERS_W-1:0] dec_layers;
   output wire [LDPC_PASS_W-1:0] dec_last_pass;
-  output reg ld_we;
+  output wire ld_we;
   output reg [LDPC_COL_W-1:0] ld_col;
-  output reg [DBD_WORD_W-1:0] ld_llr;
+  output wire [DBD_WORD_W-1:0] ld_llr;
   input wire pass_done;
   input wire pass_zero;
   output wire wb_re;
@@ -210,24 +210,18 @@ module dbd_ldpc_ctrl (
     end
   end
 
+  // The buffer port registers its read data, so a word goes to the posterior RAM in the clock
+  // it arrives.
+  assign ld_we  = sch_ldpc_rvalid & (state == ST_LOAD);
+  assign ld_llr = sch_ldpc_rdata;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_we  <= 1'b0;
       ld_col <= {LDPC_COL_W{1'b0}};
     end else if (dispatch) begin
-      ld_we  <= 1'b0;
       ld_col <= {LDPC_COL_W{1'b0}};
-    end else begin
-      ld_we <= sch_ldpc_rvalid & (state == ST_LOAD);
-      if (ld_we) begin
-        ld_col <= ld_col + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sch_ldpc_rvalid) begin
-      ld_llr <= sch_ldpc_rdata;
+    end else if (ld_we) begin
+      ld_col <= ld_col + 1'b1;
     end
   end
 

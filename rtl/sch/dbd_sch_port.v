@@ -151,6 +151,8 @@ module dbd_sch_port (
   reg [SCH_PWORD_W-1:0] acc_offset;
   reg [ DBD_PAGE_W-1:0] acc_page;
   reg [ DBD_WORD_W-1:0] acc_wdata;
+  reg                   ram_to_ldpc;  // buffer read data out of the macros
+  reg                   ram_to_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,6 +161,8 @@ module dbd_sch_port (
       acc_direct      <= 1'b0;
       acc_to_ldpc     <= 1'b0;
       acc_to_out      <= 1'b0;
+      ram_to_ldpc     <= 1'b0;
+      ram_to_out      <= 1'b0;
       sch_ldpc_rvalid <= 1'b0;
       sch_out_rvalid  <= 1'b0;
     end else begin
@@ -167,8 +171,10 @@ module dbd_sch_port (
       acc_direct      <= grant_out;
       acc_to_ldpc     <= grant_ldpc_rd;
       acc_to_out      <= grant_out;
-      sch_ldpc_rvalid <= acc_to_ldpc;
-      sch_out_rvalid  <= acc_to_out;
+      ram_to_ldpc     <= acc_to_ldpc;
+      ram_to_out      <= acc_to_out;
+      sch_ldpc_rvalid <= ram_to_ldpc;
+      sch_out_rvalid  <= ram_to_out;
     end
   end
 
@@ -199,7 +205,18 @@ module dbd_sch_port (
       .ram_rdata(buffer_rdata)
   );
 
-  assign sch_ldpc_rdata = buffer_rdata;
-  assign sch_out_rdata  = buffer_rdata;
+  // READ DATA STAGE
+  // The macros take most of the period from clock to data, so the word is registered here
+  // before it leaves the unit. This adds the third clock of read latency.
+  reg [DBD_WORD_W-1:0] read_data;
+
+  always @(posedge clk) begin
+    if (ram_to_ldpc || ram_to_out) begin
+      read_data <= buffer_rdata;
+    end
+  end
+
+  assign sch_ldpc_rdata = read_data;
+  assign sch_out_rdata  = read_data;
 
 endmodule

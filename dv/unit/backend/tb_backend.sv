@@ -1240,6 +1240,7 @@ module tb_backend;
       int records_total;
       int drops_total;
       longint iterations_total;
+      longint clocks_total;
       real load;
       real offered[NV];
       for (int v = 0; v < NV; v++) offered[v] = 0.0;
@@ -1248,7 +1249,9 @@ module tb_backend;
       records_total = 0;
       drops_total = 0;
       iterations_total = 0;
+      clocks_total = 0;
       for (int v = 0; v < NV; v++) begin
+        clocks_total += clock_sum[v];
         records_total += records_of[v];
         drops_total += refused[v];
         iterations_total += iteration_sum[v];
@@ -1256,10 +1259,10 @@ module tb_backend;
       load = 100.0 * busy_clocks / arrivals_end;
       if (vno_a < 0) begin
         $display(
-            "TARGET throughput: %0d records of %0d bursts, %0d drops, mean iterations %.2f (model %.2f at Es/N0 %.2f dB), decoder load %.1f%%",
+            "TARGET throughput: %0d records of %0d bursts, %0d drops, mean iterations %.2f (model %.2f at Es/N0 %.2f dB), decoder load %.1f%%, %.1f decoder clocks per codeword",
             records_total, burst_count, drops_total,
             decoded == 0 ? 0.0 : real'(iterations_total) / decoded, model_mean_iterations,
-            esno_centi_db / 100.0, load);
+            esno_centi_db / 100.0, load, decoded == 0 ? 0.0 : real'(clocks_total) / decoded);
       end else begin
         $display(
             "TARGET isolation: %0d of %0d windows of %0d clocks with both VNOs backlogged, worst share A %.3f (window at %0d), worst share B %.3f (window at %0d), first failing window %0d",

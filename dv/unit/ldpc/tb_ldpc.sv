@@ -253,18 +253,21 @@ module tb_ldpc;
   int grant_pct = 100;
   int held_clocks = 0;
   int raw_stalls = 0;
-  bit [DBD_CW_WORD_W-1:0] rd_pipe_word[2];
-  bit rd_pipe_valid[2];
+  bit [DBD_CW_WORD_W-1:0] rd_pipe_word[3];
+  bit rd_pipe_valid[3];
 
   always @(negedge clk) begin
     // the scheduler side is reset with the decoder
     if (!rst_n) begin
       rd_pipe_valid[0] = 1'b0;
       rd_pipe_valid[1] = 1'b0;
+      rd_pipe_valid[2] = 1'b0;
     end
-    // read data two clocks after the grant
-    sch_ldpc_rvalid = rd_pipe_valid[1];
-    sch_ldpc_rdata = rd_pipe_valid[1] ? llr_words[rd_pipe_word[1]] : {WORD_W{1'bx}};
+    // read data three clocks after the grant
+    sch_ldpc_rvalid = rd_pipe_valid[2];
+    sch_ldpc_rdata = rd_pipe_valid[2] ? llr_words[rd_pipe_word[2]] : {WORD_W{1'bx}};
+    rd_pipe_valid[2] = rd_pipe_valid[1];
+    rd_pipe_word[2] = rd_pipe_word[1];
     rd_pipe_valid[1] = rd_pipe_valid[0];
     rd_pipe_word[1] = rd_pipe_word[0];
     sch_ldpc_rgnt = ldpc_rd_req && ($urandom_range(99) < grant_pct);

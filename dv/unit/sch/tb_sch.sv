@@ -382,7 +382,9 @@ module tb_sch;
         ldpc_rd_req = 1'b0;
         @(negedge clk);
         @(negedge clk);
-        if (!sch_ldpc_rvalid) fail("ldpc read data not two clocks after the grant");
+        if (sch_ldpc_rvalid) fail("ldpc read data two clocks after the grant");
+        @(negedge clk);
+        if (!sch_ldpc_rvalid) fail("ldpc read data not three clocks after the grant");
         else if (sch_ldpc_rdata !== llr_word(m_seed[d], w))
           fail($sformatf("ldpc read desc %0d word %0d wrong", d, w));
         tick();
@@ -541,7 +543,9 @@ module tb_sch;
         out_rd_req = 1'b0;
         @(negedge clk);
         @(negedge clk);
-        if (!sch_out_rvalid) fail("out read data not two clocks after the grant");
+        if (sch_out_rvalid) fail("out read data two clocks after the grant");
+        @(negedge clk);
+        if (!sch_out_rvalid) fail("out read data not three clocks after the grant");
         else if (sch_out_rdata !== hard_word(m_seed[d], w))
           fail($sformatf("out read desc %0d word %0d wrong", d, w));
         tick();
