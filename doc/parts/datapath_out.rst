@@ -88,7 +88,14 @@ Metadata word 0 carries SEQ in bits 15:0. The other fields come from the ``sch_r
 A record is cut into bursts from its start. Each burst is as long as possible up to 16 beats, the end of the record and the next 4 KB boundary.
 The 8 metadata beats always lie in the first burst, because a record starts on a 64-byte boundary.
 One burst is built at a time, and the VNOs with a burst to build are served round robin, one burst each. A VNO with a record in progress continues it before starting its next record.
-A burst's data beats are all buffered before its address is offered, and data beats leave in the order of the addresses, so ``wvalid`` has no gap inside a burst once it has started.
+Payload words are read from the LLR buffer ahead of the beats, into a queue of two words.
+A read is requested only while the words held plus the reads in flight are fewer than two, so returned data always has a place.
+Each burst reads exactly the words that hold its payload beats, starting with the word of its first payload beat, and the queue is empty again when the burst closes. A word shared by two bursts is read twice.
+With every read granted at once a word is usable four clocks after its request, and the credit comes back one clock after the word's last beat, which the six beats of the other word cover, so the builder writes one beat per clock into the data FIFO.
+
+The data FIFO holds 32 beats, and a burst is built only while it holds at most 15, so the whole burst fits.
+A burst's beats are all in the FIFO before its address is queued, and the FIFO starts a burst on the W channel only when the burst is complete in it.
+Data beats leave in the order of the addresses, so ``wvalid`` has no gap inside a burst once it has started, even when a payload read waits for the buffer port.
 ``m_axi_bready`` is high in every clock outside reset. ``m_axi_awcache`` is 4'b0010 and every write strobe is set.
 
 Responses and errors

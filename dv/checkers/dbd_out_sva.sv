@@ -153,3 +153,99 @@ bind dbd_out dbd_out_sva u_out_sva (
     .sch_rec_valid(sch_rec_valid),
     .out_rec_ready(out_rec_ready)
 );
+
+module dbd_out_rec_sva #(
+    parameter int DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic out_rd_req,
+    input logic sch_out_gnt,
+    input logic [6:0] out_rd_word,
+    input logic [6:0] out_rd_page,
+    input logic sch_out_rvalid,
+    input logic [1:0] wordq_count,
+    input logic [1:0] fetch_inflight,
+    input logic [4:0] fetch_need,
+    input logic wordq_push,
+    input logic wordq_pop,
+    input logic beat_closes
+);
+
+  // WORD QUEUE
+  a_wordq_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(wordq_count) + int'(fetch_inflight) <= DEPTH);
+  a_wordq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wordq_push |-> fetch_inflight != 0 && (int'(wordq_count) < DEPTH || wordq_pop));
+  a_wordq_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wordq_pop |-> wordq_count != 0);
+  a_rvalid_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_out_rvalid |-> fetch_inflight != 0);
+  // a burst closes with its last word in hand and nothing more to fetch
+  a_burst_close_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_closes |-> fetch_need == 0 && fetch_inflight == 0 && wordq_count <= 1);
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_rd_req && !sch_out_gnt |=> out_rd_req && $stable(out_rd_word) && $stable(out_rd_page));
+
+endmodule
+
+module dbd_out_axi_sva #(
+    parameter int DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic wfifo_push,
+    input logic wfifo_last,
+    input logic w_load,
+    input logic [5:0] wfifo_count,
+    input logic [5:0] wfifo_bursts,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_wlast
+);
+
+  // W DATA FIFO
+  a_wfifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wfifo_push |-> int'(wfifo_count) < DEPTH);
+  a_wfifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) w_load |-> wfifo_count != 0);
+  a_wfifo_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) wfifo_bursts <= wfifo_count);
+  // no gap inside a burst while the subordinate is ready
+  a_w_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && m_axi_wready && !m_axi_wlast |=> m_axi_wvalid);
+
+endmodule
+
+bind dbd_out_rec dbd_out_rec_sva u_out_rec_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .out_rd_req    (out_rd_req),
+    .sch_out_gnt   (sch_out_gnt),
+    .out_rd_word   (out_rd_word),
+    .out_rd_page   (out_rd_page),
+    .sch_out_rvalid(sch_out_rvalid),
+    .wordq_count   (wordq_count),
+    .fetch_inflight(fetch_inflight),
+    .fetch_need    (fetch_need),
+    .wordq_push    (wordq_push),
+    .wordq_pop     (wordq_pop),
+    .beat_closes   (beat_closes)
+);
+
+bind dbd_out_axi dbd_out_axi_sva u_out_axi_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .wfifo_push  (wfifo_push),
+    .wfifo_last  (wfifo_last),
+    .w_load      (w_load),
+    .wfifo_count (wfifo_count),
+    .wfifo_bursts(wfifo_bursts),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wlast (m_axi_wlast)
+);

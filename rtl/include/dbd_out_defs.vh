@@ -118,12 +118,10 @@ localparam OUT_BLD_SETUP      = 3'd4;
 localparam OUT_BLD_BEATS      = 3'd5;
 localparam OUT_BLD_ADDR       = 3'd6;
 
-// PAYLOAD WORD FETCH STATES
-localparam OUT_FETCH_W        = 2;
-localparam OUT_FETCH_NONE     = 2'd0;
-localparam OUT_FETCH_REQ      = 2'd1;
-localparam OUT_FETCH_WAIT     = 2'd2;
-localparam OUT_FETCH_HAVE     = 2'd3;
+// PAYLOAD WORD FETCH
+localparam OUT_WORDQ_DEPTH    = 2;     // LLR buffer words held or in flight
+localparam OUT_WORDQ_AW       = 1;
+localparam OUT_NEED_W         = 5;     // payload beats of a burst from its first word, at most 21
 
 // AXI FIXED FIELDS
 localparam OUT_AXI_SIZE       = 3'd3;

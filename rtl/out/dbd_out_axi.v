@@ -135,12 +135,18 @@ module dbd_out_axi (
   end
 
   // DATA FIFO
+  // A burst's beats are released only once its last beat is in the FIFO, so a payload read
+  // that waits for the LLR buffer port never opens a gap inside a burst on the W channel.
   reg [DBD_AXI_DW:0] wfifo_mem[0:OUT_WFIFO_DEPTH-1];
   reg [OUT_WFIFO_AW-1:0] wfifo_wr;
   reg [OUT_WFIFO_AW-1:0] wfifo_rd;
   reg [OUT_WFIFO_AW:0] wfifo_count;
+  reg [OUT_WFIFO_AW:0] wfifo_bursts;  // complete bursts held
+  wire wfifo_head_last = wfifo_mem[wfifo_rd][DBD_AXI_DW];
 
-  wire w_load = (wfifo_count != {(OUT_WFIFO_AW + 1) {1'b0}}) && (!m_axi_wvalid || m_axi_wready);
+  wire w_load = (wfifo_bursts != {(OUT_WFIFO_AW + 1) {1'b0}}) && (!m_axi_wvalid || m_axi_wready);
+  wire burst_in = wfifo_push && wfifo_last;
+  wire burst_out = w_load && wfifo_head_last;
 
   always @(posedge clk) begin
     if (wfifo_push) wfifo_mem[wfifo_wr] <= {wfifo_last, wfifo_data};
@@ -151,6 +157,7 @@ module dbd_out_axi (
       wfifo_wr     <= {OUT_WFIFO_AW{1'b0}};
       wfifo_rd     <= {OUT_WFIFO_AW{1'b0}};
       wfifo_count  <= {(OUT_WFIFO_AW + 1) {1'b0}};
+      wfifo_bursts <= {(OUT_WFIFO_AW + 1) {1'b0}};
       wfifo_room   <= 1'b0;
       m_axi_wvalid <= 1'b0;
       m_axi_wlast  <= 1'b0;
@@ -160,6 +167,8 @@ module dbd_out_axi (
       if (w_load) wfifo_rd <= wfifo_rd + 1'b1;
       wfifo_count <= wfifo_count + {{OUT_WFIFO_AW{1'b0}}, wfifo_push} -
                      {{OUT_WFIFO_AW{1'b0}}, w_load};
+      wfifo_bursts <= wfifo_bursts + {{OUT_WFIFO_AW{1'b0}}, burst_in} -
+                      {{OUT_WFIFO_AW{1'b0}}, burst_out};
       wfifo_room <= (wfifo_count + {{OUT_WFIFO_AW{1'b0}}, wfifo_push}) <=
                     OUT_WFIFO_DEPTH - OUT_BURST_MAX - 1;
       if (w_load) begin

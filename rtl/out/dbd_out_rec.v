@@ -315,8 +315,6 @@ module dbd_out_rec (
   reg [OUT_SUB_W-1:0] bld_sub;
   reg [OUT_LEN_W-1:0] bld_len;
   reg [OUT_LEN_W-1:0] bld_count;
-  reg [OUT_FETCH_W-1:0] fetch_state;
-  reg [DBD_WORD_W-1:0] fetch_data;
   reg [OUT_IDX_W-2:0] mul_index;
   reg [OUT_STRIDE_W-1:0] mul_stride;
   reg [OUT_IDX_W+2:0] mul_low;  // index times stride[3:0]
@@ -324,8 +322,6 @@ module dbd_out_rec (
   wire [OUT_IDX_W+6:0] record_offset = {4'd0, mul_low} + {mul_high, 4'd0};  // in 64-byte units
 
   assign builder_idle = (bld_state == OUT_BLD_IDLE);
-  assign out_rd_req   = (fetch_state == OUT_FETCH_REQ);
-  assign out_rd_word  = {{(DBD_CW_WORD_W - OUT_BWORD_W) {1'b0}}, bld_word};
 
   wire [DBD_VNO_W-1:0] meta_vno = bld_meta[OUT_RM_VNO_LSB+:DBD_VNO_W];
   wire [OUT_LOG2_W-1:0] bld_log2 = ring_log2[bld_vno*OUT_LOG2_W+:OUT_LOG2_W];
@@ -345,6 +341,29 @@ module dbd_out_rec (
     if ({3'd0, beats_left} < {5'd0, setup_len}) setup_len = beats_left[OUT_LEN_W-1:0];
     if (beats_to_4k < {5'd0, setup_len}) setup_len = beats_to_4k[OUT_LEN_W-1:0];
   end
+
+  // PAYLOAD WORD FETCH
+  // Reads run ahead of the beats into a word queue. A read is issued only while the queue has
+  // room for it and for every read in flight, so returning data always has a place. Each burst
+  // fetches exactly the words it needs, and the queue is empty again when the burst closes.
+  reg [DBD_WORD_W-1:0] wordq_mem[0:OUT_WORDQ_DEPTH-1];
+  reg [OUT_WORDQ_AW-1:0] wordq_wr;
+  reg [OUT_WORDQ_AW-1:0] wordq_rd;
+  reg [OUT_WORDQ_AW:0] wordq_count;
+  reg [OUT_WORDQ_AW:0] fetch_inflight;  // granted, data not returned
+  reg [OUT_NEED_W-1:0] fetch_need;  // beats of the burst not covered by a granted read
+  reg [OUT_BWORD_W-1:0] fetch_word;
+
+  wire [OUT_WORDQ_AW+1:0] fetch_credit = {1'b0, wordq_count} + {1'b0, fetch_inflight};
+  wire fetch_room = (fetch_credit < OUT_WORDQ_DEPTH[OUT_WORDQ_AW+1:0]);
+  wire fetch_grant = out_rd_req && sch_out_gnt;
+  wire wordq_push = sch_out_rvalid;
+  wire wordq_have = (wordq_count != {(OUT_WORDQ_AW + 1) {1'b0}});
+  wire [OUT_LEN_W-1:0] setup_payload = (bld_beat == {OUT_BEAT_W{1'b0}}) ?
+                                       setup_len - OUT_META_BEATS[OUT_LEN_W-1:0] : setup_len;
+
+  assign out_rd_req  = (fetch_need != {OUT_NEED_W{1'b0}}) && fetch_room;
+  assign out_rd_word = {{(DBD_CW_WORD_W - OUT_BWORD_W) {1'b0}}, fetch_word};
 
   // beat data
   reg [DBD_AXI_DW-1:0] meta_beat;
@@ -386,23 +405,54 @@ module dbd_out_rec (
       end
       default: meta_beat = {DBD_AXI_DW{1'b0}};
     endcase
-    payload_slice = fetch_data[bld_sub*DBD_AXI_DW+:DBD_AXI_DW];
+    payload_slice = wordq_mem[wordq_rd][bld_sub*DBD_AXI_DW+:DBD_AXI_DW];
     for (i = 0; i < DBD_AXI_DW; i = i + 1) begin
       payload_beat[i] = payload_slice[(i&~7)+7-(i&7)];
     end
   end
 
   wire in_meta = (bld_beat < OUT_META_BEATS[OUT_BEAT_W-1:0]);
-  wire beat_ready = (bld_state == OUT_BLD_BEATS) && (in_meta || (fetch_state == OUT_FETCH_HAVE));
+  wire beat_ready = (bld_state == OUT_BLD_BEATS) && (in_meta || wordq_have);
   wire beat_closes = beat_ready && (bld_count + 1'b1 == bld_len);
   wire sub_wraps = (bld_sub == OUT_SUB_BEATS[OUT_SUB_W-1:0] - 1'b1);
+  wire wordq_pop = beat_ready && !in_meta && (sub_wraps || beat_closes);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wordq_wr       <= {OUT_WORDQ_AW{1'b0}};
+      wordq_rd       <= {OUT_WORDQ_AW{1'b0}};
+      wordq_count    <= {(OUT_WORDQ_AW + 1) {1'b0}};
+      fetch_inflight <= {(OUT_WORDQ_AW + 1) {1'b0}};
+      fetch_need     <= {OUT_NEED_W{1'b0}};
+      fetch_word     <= {OUT_BWORD_W{1'b0}};
+    end else begin
+      if (wordq_push) wordq_wr <= wordq_wr + 1'b1;
+      if (wordq_pop) wordq_rd <= wordq_rd + 1'b1;
+      wordq_count <= wordq_count + {{OUT_WORDQ_AW{1'b0}}, wordq_push} -
+                     {{OUT_WORDQ_AW{1'b0}}, wordq_pop};
+      fetch_inflight <= fetch_inflight + {{OUT_WORDQ_AW{1'b0}}, fetch_grant} -
+                        {{OUT_WORDQ_AW{1'b0}}, wordq_push};
+      if ((bld_state == OUT_BLD_SETUP) && !ring_halted[bld_vno]) begin
+        fetch_need <= {{(OUT_NEED_W - OUT_SUB_W) {1'b0}}, bld_sub} +
+                      {{(OUT_NEED_W - OUT_LEN_W) {1'b0}}, setup_payload};
+        fetch_word <= bld_word;
+      end else if (fetch_grant) begin
+        fetch_need <= (fetch_need > OUT_SUB_BEATS[OUT_NEED_W-1:0]) ?
+                      fetch_need - OUT_SUB_BEATS[OUT_NEED_W-1:0] : {OUT_NEED_W{1'b0}};
+        fetch_word <= fetch_word + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wordq_push) wordq_mem[wordq_wr] <= sch_out_rdata;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bld_state   <= OUT_BLD_IDLE;
       writing     <= {DBD_NVNO{1'b0}};
       pick_next   <= {DBD_VNO_W{1'b0}};
-      fetch_state <= OUT_FETCH_NONE;
       start_valid <= 1'b0;
       burst_valid <= 1'b0;
       wfifo_push  <= 1'b0;
@@ -427,7 +477,6 @@ module dbd_out_rec (
           bld_state        <= OUT_BLD_SETUP;
         end
         OUT_BLD_SETUP: begin
-          fetch_state <= OUT_FETCH_NONE;
           if (ring_halted[bld_vno]) begin
             burst_valid      <= 1'b1;
             writing[bld_vno] <= 1'b0;
@@ -437,16 +486,6 @@ module dbd_out_rec (
           end
         end
         OUT_BLD_BEATS: begin
-          if (!in_meta) begin
-            case (fetch_state)
-              OUT_FETCH_NONE: fetch_state <= OUT_FETCH_REQ;
-              OUT_FETCH_REQ:  if (sch_out_gnt) fetch_state <= OUT_FETCH_WAIT;
-              OUT_FETCH_WAIT: if (sch_out_rvalid) fetch_state <= OUT_FETCH_HAVE;
-              default: begin
-                if (sub_wraps) fetch_state <= OUT_FETCH_NONE;
-              end
-            endcase
-          end
           if (beat_ready) begin
             wfifo_push <= 1'b1;
             if (beat_closes) bld_state <= OUT_BLD_ADDR;
@@ -503,7 +542,6 @@ module dbd_out_rec (
         burst_last <= 1'b1;
       end
       OUT_BLD_BEATS: begin
-        if (fetch_state == OUT_FETCH_WAIT && sch_out_rvalid) fetch_data <= sch_out_rdata;
         if (beat_ready) begin
           wfifo_data <= in_meta ? meta_beat : payload_beat;
           wfifo_last <= beat_closes;

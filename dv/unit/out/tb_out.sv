@@ -247,27 +247,28 @@ module tb_out;
   logic [383:0] page_mem[85][24];
   int out_gnt_pct = 70;
 
+  // read data three clocks after the grant, a read granted in any clock
+  logic rd_pipe_valid[3];
+  logic [383:0] rd_pipe_data[3];
+
   initial begin
-    logic [6:0] pg;
-    logic [6:0] wd;
     sch_out_gnt = 1'b0;
     sch_out_rvalid = 1'b0;
-    forever begin
-      @(negedge clk);
-      sch_out_gnt = out_rd_req && ($urandom_range(1, 100) <= out_gnt_pct);
-      if (sch_out_gnt) begin
-        pg = out_rd_page;
-        wd = out_rd_word;
-        if (wd >= 24) fail("out read past the first page");
-        tick();
-        sch_out_gnt = 1'b0;
-        tick();
-        sch_out_rvalid = 1'b1;
-        sch_out_rdata = page_mem[pg][wd];
-        tick();
-        sch_out_rvalid = 1'b0;
-        sch_out_rdata = 'x;
-      end
+    for (int k = 0; k < 3; k++) rd_pipe_valid[k] = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    sch_out_rvalid = rd_pipe_valid[2];
+    sch_out_rdata = rd_pipe_valid[2] ? rd_pipe_data[2] : 'x;
+    for (int k = 2; k > 0; k--) begin
+      rd_pipe_valid[k] = rd_pipe_valid[k-1];
+      rd_pipe_data[k] = rd_pipe_data[k-1];
+    end
+    sch_out_gnt = out_rd_req && ($urandom_range(1, 100) <= out_gnt_pct);
+    rd_pipe_valid[0] = sch_out_gnt;
+    if (sch_out_gnt) begin
+      if (out_rd_word >= 24) fail("out read past the first page");
+      rd_pipe_data[0] = page_mem[out_rd_page][out_rd_word];
     end
   end
 
@@ -637,6 +638,77 @@ module tb_out;
     end
   endtask
 
+  // W BEATS PER CLOCK INSIDE BURSTS, from the first to the last beat of each burst
+  bit w_in_burst = 0;
+  int w_burst_first;
+  int w_burst_beats;
+  longint w_inside_beats = 0;
+  longint w_inside_clocks = 0;
+  int w_bursts = 0;
+  real w_worst = 1.0;
+  longint w_beats_total = 0;
+  int w_first_beat = -1;
+  int w_last_beat = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_wvalid && m_axi_wready) begin
+      if (!w_in_burst) begin
+        w_in_burst = 1;
+        w_burst_first = cycle;
+        w_burst_beats = 0;
+      end
+      w_burst_beats++;
+      w_beats_total++;
+      if (w_first_beat < 0) w_first_beat = cycle;
+      w_last_beat = cycle;
+      if (m_axi_wlast) begin
+        w_in_burst = 0;
+        w_inside_beats += w_burst_beats;
+        w_inside_clocks += cycle - w_burst_first + 1;
+        w_bursts++;
+        if (real'(w_burst_beats) / (cycle - w_burst_first + 1) < w_worst)
+          w_worst = real'(w_burst_beats) / (cycle - w_burst_first + 1);
+      end
+    end
+  end
+
+  // Every read granted at once and the W and AW channels always ready, so only the unit
+  // limits the beat rate.
+  task automatic t_line_rate();
+    int d;
+    real in_burst;
+    real overall;
+    $display("test line rate");
+    out_gnt_pct = 100;
+    aw_pct = 100;
+    w_pct = 100;
+    b_pct = 100;
+    for (int v = 0; v < NV; v++) begin
+      ring_setup(v, 32'h0010_0000 + v * 32'h1_0000, 3, 12);
+      wr(vreg(v, 8'h00), 32'h1);
+    end
+    tick(3);
+    for (int n = 0; n < 96; n++) begin
+      int v = n % NV;
+      int kc = ((n / NV) % 2 == 0) ? 80 : 18;
+      while (!out_ring_avail[v]) begin
+        wr(vreg(v, 8'h24), exp_prod[v]);
+      end
+      reserve(v);
+      send_record(v, kc, d);
+    end
+    wait_released(96);
+    tick(10);
+    in_burst = (w_inside_clocks == 0) ? 0.0 : real'(w_inside_beats) / w_inside_clocks;
+    overall = (w_last_beat <= w_first_beat) ? 0.0 :
+        real'(w_beats_total) / (w_last_beat - w_first_beat + 1);
+    $display("TARGET line rate: %0d bursts, %0d beats, %.3f W beats per clock inside bursts (worst burst %.3f), %.3f over the whole run",
+             w_bursts, w_inside_beats, in_burst, w_worst, overall);
+    if (w_bursts == 0) fail("no W burst seen");
+    if (in_burst < 0.95) fail($sformatf("W beats per clock inside bursts %.3f, below 0.95", in_burst));
+    for (int v = 0; v < NV; v++) check_counter(v, 11, good_records[v]);
+  endtask
+
   task automatic t_ring_full();
     int d;
     $display("test ring full");
@@ -837,12 +909,16 @@ module tb_out;
     // an access in the first clock after reset
     t_regs();
     rd_check(vreg(3, 8'h28), 32'd3);
-    t_tables();
-    t_stats();
-    t_records();
-    t_ring_full();
-    t_bus_error();
-    t_axi_stop();
+    if ($test$plusargs("line_rate")) begin
+      t_line_rate();
+    end else begin
+      t_tables();
+      t_stats();
+      t_records();
+      t_ring_full();
+      t_bus_error();
+      t_axi_stop();
+    end
     tick(20);
     if (errors == 0) $display("PASS tb_out, %0d clocks", cycle);
     else $display("FAIL tb_out, %0d errors", errors);
