@@ -117,7 +117,7 @@ module dbd_ldpc_cfg (
   reg [1:0] state;
   wire take = cfg_ldpc_valid & (state == ST_IDLE);
   wire in_matrix = (cfg_addr < LDPC_CFG_DIR_ADDR);
-  wire in_dir = (cfg_addr >= LDPC_CFG_DIR_ADDR) && (cfg_addr < LDPC_CFG_DIR_ADDR + DBD_NCODE * 4);
+  wire in_dir = (cfg_addr >= LDPC_CFG_DIR_ADDR) && (cfg_addr < LDPC_CFG_DIR_ADDR + DBD_NCODE[13:0] * 14'd4);
   wire [DBD_CODE_W-1:0] dir_entry = cfg_addr[DIR_ENTRY_AW+:DBD_CODE_W];
   wire [DIR_ENTRY_AW-1:0] dir_word = cfg_addr[DIR_ENTRY_AW-1:0];
   wire [DBD_MTX_AW-1:0] mtx_addr = cfg_addr[DBD_MTX_AW-1:0];

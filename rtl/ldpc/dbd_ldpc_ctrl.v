@@ -100,15 +100,15 @@ module dbd_ldpc_ctrl (
     input [LDPC_CRC_W-1:0] crc_in;
     input [LDPC_LANES-1:0] bits;
     integer b;
-    reg [LDPC_CRC_W-1:0] crc;
+    reg [LDPC_CRC_W-1:0] lfsr;
     reg feedback;
     begin
-      crc = crc_in;
+      lfsr = crc_in;
       for (b = 0; b < LDPC_LANES; b = b + 1) begin
-        feedback = crc[LDPC_CRC_W-1] ^ bits[b];
-        crc = {crc[LDPC_CRC_W-2:0], 1'b0} ^ (feedback ? LDPC_CRC_POLY : {LDPC_CRC_W{1'b0}});
+        feedback = lfsr[LDPC_CRC_W-1] ^ bits[b];
+        lfsr = {lfsr[LDPC_CRC_W-2:0], 1'b0} ^ (feedback ? LDPC_CRC_POLY : {LDPC_CRC_W{1'b0}});
       end
-      crc_step = crc;
+      crc_step = lfsr;
     end
   endfunction
 
@@ -272,7 +272,7 @@ module dbd_ldpc_ctrl (
   reg [LDPC_CRC_W-1:0] crc;
   reg wr_is_last;
   wire wb_last_col = (wb_next == kcols - 1'b1);
-  wire wb_done_word = (wb_slot == LDPC_WB_COLS - 1) | wb_last_col;
+  wire wb_done_word = (wb_slot == LDPC_WB_COLS[SLOT_W-1:0] - 1'b1) | wb_last_col;
   wire wb_more = (state == ST_WRITE) & (wb_next < kcols);
 
   // A read that completes a word waits until the previous word is granted.
@@ -321,9 +321,9 @@ module dbd_ldpc_ctrl (
   always @(*) begin
     word_next = assembly;
     for (s = 0; s < LDPC_WB_COLS; s = s + 1) begin
-      if ({{(32 - SLOT_W) {1'b0}}, rd_slot} == s) begin
+      if (rd_slot == s[SLOT_W-1:0]) begin
         word_next[s*LDPC_LANES+:LDPC_LANES] = wb_data;
-      end else if ((rd_slot == {SLOT_W{1'b0}}) || (s > {{(32 - SLOT_W) {1'b0}}, rd_slot})) begin
+      end else if ((rd_slot == {SLOT_W{1'b0}}) || (s[SLOT_W-1:0] > rd_slot)) begin
         word_next[s*LDPC_LANES+:LDPC_LANES] = {LDPC_LANES{1'b0}};
       end
     end

@@ -61,7 +61,7 @@ module dbd_ldpc_lane (
   wire [LDPC_Q_W-1:0] q = post_ext - old_r;
   wire q_sign = q[LDPC_Q_W-1];
   wire [LDPC_Q_W-1:0] q_abs = q_sign ? -q : q;
-  wire [LDPC_MAG_W-1:0] q_mag = (q_abs > LDPC_MAG_MAX) ? LDPC_MAG_MAX[LDPC_MAG_W-1:0] : q_abs[LDPC_MAG_W-1:0];
+  wire [LDPC_MAG_W-1:0] q_mag = (q_abs > LDPC_MAG_MAX[LDPC_Q_W-1:0]) ? LDPC_MAG_MAX[LDPC_MAG_W-1:0] : q_abs[LDPC_MAG_W-1:0];
 
   assign lane_q = q;
 
@@ -97,8 +97,8 @@ module dbd_ldpc_lane (
   end
 
   // NEW MESSAGE, OFFSET APPLIED
-  wire [LDPC_MAG_W-1:0] new_min1 = (acc_min1 > LDPC_OFFSET) ? acc_min1 - LDPC_OFFSET[LDPC_MAG_W-1:0] : {LDPC_MAG_W{1'b0}};
-  wire [LDPC_MAG_W-1:0] new_min2 = (acc_min2 > LDPC_OFFSET) ? acc_min2 - LDPC_OFFSET[LDPC_MAG_W-1:0] : {LDPC_MAG_W{1'b0}};
+  wire [LDPC_MAG_W-1:0] new_min1 = (acc_min1 > LDPC_OFFSET[LDPC_MAG_W-1:0]) ? acc_min1 - LDPC_OFFSET[LDPC_MAG_W-1:0] : {LDPC_MAG_W{1'b0}};
+  wire [LDPC_MAG_W-1:0] new_min2 = (acc_min2 > LDPC_OFFSET[LDPC_MAG_W-1:0]) ? acc_min2 - LDPC_OFFSET[LDPC_MAG_W-1:0] : {LDPC_MAG_W{1'b0}};
 
   assign lane_new_msg = {acc_par, acc_idx, new_min2, new_min1};
 

@@ -90,6 +90,10 @@ module dbd_out_axi (
   assign m_axi_awprot  = 3'b000;
   assign m_axi_wstrb   = 8'hFF;
 
+  // room for one more burst
+  localparam [OUT_AWQ_AW:0] AWQ_ROOM_MAX = OUT_AWQ_DEPTH - 1;
+  localparam [OUT_WFIFO_AW:0] WFIFO_ROOM_MAX = OUT_WFIFO_DEPTH - OUT_BURST_MAX - 1;
+
   // ADDRESS QUEUE
   reg [DBD_AXI_IDW-1:0] awq_id_mem[0:OUT_AWQ_DEPTH-1];
   reg [DBD_AXI_AW-1:0] awq_addr_mem[0:OUT_AWQ_DEPTH-1];
@@ -122,7 +126,7 @@ module dbd_out_axi (
       if (awq_push) awq_wr <= awq_wr + 1'b1;
       if (aw_load) awq_rd <= awq_rd + 1'b1;
       awq_count <= awq_count + {{OUT_AWQ_AW{1'b0}}, awq_push} - {{OUT_AWQ_AW{1'b0}}, aw_load};
-      awq_room  <= (awq_count + {{OUT_AWQ_AW{1'b0}}, awq_push}) < OUT_AWQ_DEPTH - 1;
+      awq_room  <= (awq_count + {{OUT_AWQ_AW{1'b0}}, awq_push}) < AWQ_ROOM_MAX;
       if (aw_load) begin
         m_axi_awvalid <= 1'b1;
         m_axi_awid    <= awq_id_mem[awq_rd];
@@ -169,8 +173,7 @@ module dbd_out_axi (
                      {{OUT_WFIFO_AW{1'b0}}, w_load};
       wfifo_bursts <= wfifo_bursts + {{OUT_WFIFO_AW{1'b0}}, burst_in} -
                       {{OUT_WFIFO_AW{1'b0}}, burst_out};
-      wfifo_room <= (wfifo_count + {{OUT_WFIFO_AW{1'b0}}, wfifo_push}) <=
-                    OUT_WFIFO_DEPTH - OUT_BURST_MAX - 1;
+      wfifo_room <= (wfifo_count + {{OUT_WFIFO_AW{1'b0}}, wfifo_push}) <= WFIFO_ROOM_MAX;
       if (w_load) begin
         m_axi_wvalid <= 1'b1;
         {m_axi_wlast, m_axi_wdata} <= wfifo_mem[wfifo_rd];

@@ -183,7 +183,7 @@ module dbd_out_stats (
         if ((k == OUT_CNT_OOO) && ooo_valid && (ooo_vno == v[DBD_VNO_W-1:0])) begin
           add_count = 3'd1;
         end
-        if ((k >= DBD_EVT_NO_DETECT) && (k <= DBD_EVT_BUS_ERROR) && (add_count != 3'd0)) begin
+        if ((k[3:0] >= DBD_EVT_NO_DETECT) && (k[3:0] <= DBD_EVT_BUS_ERROR) && (add_count != 3'd0)) begin
           drop_now[v] = 1'b1;
         end
         add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - 3) {1'b0}}, add_count};
