@@ -44,7 +44,7 @@ These rules add to the register map of the interface note.
 Statistics
 ~~~~~~~~~~
 
-Each VNO has the 16 counters of the interface note, 32 bits, wrapping. Every event below is registered at the port and adds to the counter of its VNO two clocks after it is seen. All events of one clock are added, so several events on one counter in one clock count in full.
+Each VNO has the 16 counters of the interface note, 32 bits, wrapping. Every event below is registered at the port. In the next clock the events on each counter are summed and registered, and the sum is added to the counter of its VNO three clocks after the events are seen. All events of one clock are added, so several events on one counter in one clock count in full.
 
 .. list-table::
    :header-rows: 1

@@ -157,7 +157,7 @@ module dbd_out_stats (
   reg [          2:0] add_count;
   reg [DBD_VNO_W-1:0] vsel;
   reg [DBD_EVT_W-1:0] ksel;
-  reg [OUT_CNT_W-1:0] add_value [0:DBD_NVNO*OUT_NCNT-1];
+  reg [          2:0] count_next[0:DBD_NVNO*OUT_NCNT-1];
   reg [ DBD_NVNO-1:0] drop_now;
 
   always @(*) begin
@@ -186,13 +186,51 @@ module dbd_out_stats (
         if ((k[3:0] >= DBD_EVT_NO_DETECT) && (k[3:0] <= DBD_EVT_BUS_ERROR) && (add_count != 3'd0)) begin
           drop_now[v] = 1'b1;
         end
-        add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - 3) {1'b0}}, add_count};
-        if (dstat_valid && (dstat_vno == v[DBD_VNO_W-1:0])) begin
+        count_next[v*OUT_NCNT+k] = add_count;
+      end
+    end
+  end
+
+  // INCREMENT STAGE
+  // The events of one clock are summed into a small count per counter and registered, so each
+  // counter adds one operand per clock.
+  reg [          2:0] inc_count       [0:DBD_NVNO*OUT_NCNT-1];
+  reg                 inc_dstat_valid;
+  reg [DBD_VNO_W-1:0] inc_dstat_vno;
+  reg [DBD_DCLK_W-1:0] inc_dstat_clocks;
+  reg [DBD_ITER_W-1:0] inc_dstat_iters;
+  reg [ DBD_NVNO-1:0] inc_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_dstat_valid <= 1'b0;
+      inc_drop        <= {DBD_NVNO{1'b0}};
+      for (v = 0; v < DBD_NVNO * OUT_NCNT; v = v + 1) inc_count[v] <= 3'd0;
+    end else begin
+      inc_dstat_valid <= dstat_valid;
+      inc_drop        <= drop_now;
+      for (v = 0; v < DBD_NVNO * OUT_NCNT; v = v + 1) inc_count[v] <= count_next[v];
+    end
+  end
+
+  always @(posedge clk) begin
+    inc_dstat_vno    <= dstat_vno;
+    inc_dstat_clocks <= dstat_clocks;
+    inc_dstat_iters  <= dstat_iters;
+  end
+
+  reg [OUT_CNT_W-1:0] add_value[0:DBD_NVNO*OUT_NCNT-1];
+
+  always @(*) begin
+    for (v = 0; v < DBD_NVNO; v = v + 1) begin
+      for (k = 0; k < OUT_NCNT; k = k + 1) begin
+        add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - 3) {1'b0}}, inc_count[v*OUT_NCNT+k]};
+        if (inc_dstat_valid && (inc_dstat_vno == v[DBD_VNO_W-1:0])) begin
           if (k == OUT_CNT_CLOCKS) begin
-            add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - DBD_DCLK_W) {1'b0}}, dstat_clocks};
+            add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - DBD_DCLK_W) {1'b0}}, inc_dstat_clocks};
           end
           if (k == OUT_CNT_ITERS) begin
-            add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - DBD_ITER_W) {1'b0}}, dstat_iters};
+            add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - DBD_ITER_W) {1'b0}}, inc_dstat_iters};
           end
         end
       end
@@ -205,7 +243,7 @@ module dbd_out_stats (
       set_drop <= {DBD_NVNO{1'b0}};
       for (v = 0; v < DBD_NVNO * OUT_NCNT; v = v + 1) counter[v] <= {OUT_CNT_W{1'b0}};
     end else begin
-      set_drop <= drop_now;
+      set_drop <= inc_drop;
       for (v = 0; v < DBD_NVNO * OUT_NCNT; v = v + 1) counter[v] <= counter[v] + add_value[v];
     end
   end

@@ -778,6 +778,7 @@ module tb_out;
     send_record(2, 12, d3);
     expect_err[d3] = 1;
     wait_released(rel_base + 3);
+    tick(2);
     check_counter(2, 10, 3);
     rd_check(vreg(2, 8'h20), exp_prod[2]);
     wr(vreg(2, 8'h00), 32'h3);
