@@ -31,6 +31,7 @@ module dbd_ldpc_sva (
     input logic         hd_pop,
     input logic         hd_valid,
     input logic         load_state,
+    input logic         ld_we,
     input logic         sch_code_rel_valid,
     input logic [  3:0] sch_code_rel_id,
     input logic [127:0] use_count_flat,
@@ -67,6 +68,9 @@ module dbd_ldpc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ldpc_wr_req |-> ldpc_wr_word < 7'd24);
   a_rvalid_in_load :
   assert property (@(posedge clk) disable iff (!rst_n) sch_ldpc_rvalid |-> load_state);
+  // the port registers its read data, so the load writes a word in the clock it arrives
+  a_load_on_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_ldpc_rvalid |-> ld_we);
 
   // DISPATCH AND REPORT
   // exactly one report per dispatch, and no dispatch while one is open
@@ -150,6 +154,7 @@ bind dbd_ldpc dbd_ldpc_sva u_sva (
     .hd_pop(hd_pop),
     .hd_valid(hd_valid),
     .load_state(u_ctrl.state == 2'd1),
+    .ld_we(ld_we),
     .sch_code_rel_valid(sch_code_rel_valid),
     .sch_code_rel_id(sch_code_rel_id),
     .use_count_flat({
