@@ -326,10 +326,18 @@ module dbd_out_rec (
   wire [DBD_VNO_W-1:0] meta_vno = bld_meta[OUT_RM_VNO_LSB+:DBD_VNO_W];
   wire [31:0] bld_index = {{(32 - DBD_VNO_W) {1'b0}}, bld_vno};
   wire [31:0] sub_index = {{(32 - OUT_SUB_W) {1'b0}}, bld_sub};
-  wire [OUT_LOG2_W-1:0] bld_log2 = ring_log2[bld_index*$unsigned(OUT_LOG2_W)+:OUT_LOG2_W];
+
+  // field strides of the per-VNO vectors, unsigned for the index products
+  localparam [31:0] LOG2_STEP = OUT_LOG2_W;
+  localparam [31:0] IDX_STEP = OUT_IDX_W;
+  localparam [31:0] SLOT_STEP = OUT_SLOTS;
+  localparam [31:0] STRIDE_STEP = OUT_STRIDE_W;
+  localparam [31:0] BASE_STEP = DBD_AXI_AW - 6;
+  localparam [31:0] BEAT_STEP = DBD_AXI_DW;
+  wire [OUT_LOG2_W-1:0] bld_log2 = ring_log2[bld_index*LOG2_STEP+:OUT_LOG2_W];
   wire [OUT_IDX_W-1:0] index_mask = ({{(OUT_IDX_W - 1) {1'b0}}, 1'b1} << bld_log2) - 1'b1;
-  wire [OUT_IDX_W-1:0] start_seq = ring_prod[bld_index*$unsigned(OUT_IDX_W)+:OUT_IDX_W] +
-                                   {{(OUT_IDX_W - 1) {1'b0}}, slot_valid[bld_index*$unsigned(OUT_SLOTS)]};
+  wire [OUT_IDX_W-1:0] start_seq = ring_prod[bld_index*IDX_STEP+:OUT_IDX_W] +
+                                   {{(OUT_IDX_W - 1) {1'b0}}, slot_valid[bld_index*SLOT_STEP]};
   wire [OUT_IDX_W-1:0] record_index = start_seq & index_mask;
   wire unused_index_top = record_index[OUT_IDX_W-1];  // at most 2^15 entries
 
@@ -407,7 +415,7 @@ module dbd_out_rec (
       end
       default: meta_beat = {DBD_AXI_DW{1'b0}};
     endcase
-    payload_slice = wordq_mem[wordq_rd][sub_index*$unsigned(DBD_AXI_DW)+:DBD_AXI_DW];
+    payload_slice = wordq_mem[wordq_rd][sub_index*BEAT_STEP+:DBD_AXI_DW];
     for (i = 0; i < DBD_AXI_DW; i = i + 1) begin
       payload_beat[i] = payload_slice[(i&~7)+7-(i&7)];
     end
@@ -523,10 +531,10 @@ module dbd_out_rec (
         bld_meta   <= store_rdata;
         bld_seq    <= start_seq;
         mul_index  <= record_index[OUT_IDX_W-2:0];
-        mul_stride <= ring_stride[bld_index*$unsigned(OUT_STRIDE_W)+:OUT_STRIDE_W];
+        mul_stride <= ring_stride[bld_index*STRIDE_STEP+:OUT_STRIDE_W];
       end
       OUT_BLD_START3: begin
-        bld_addr     <= {ring_base[bld_index*$unsigned(DBD_AXI_AW-6)+:(DBD_AXI_AW-6)], 6'd0} +
+        bld_addr     <= {ring_base[bld_index*BASE_STEP+:(DBD_AXI_AW-6)], 6'd0} +
                         {{(DBD_AXI_AW - OUT_IDX_W - 13) {1'b0}}, record_offset, 6'd0};
         bld_beat <= {OUT_BEAT_W{1'b0}};
         bld_total <= OUT_META_BEATS[OUT_BEAT_W-1:0] + bld_meta[OUT_RM_BYTES_LSB+3+:OUT_BEAT_W];

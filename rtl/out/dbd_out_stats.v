@@ -194,12 +194,12 @@ module dbd_out_stats (
   // INCREMENT STAGE
   // The events of one clock are summed into a small count per counter and registered, so each
   // counter adds one operand per clock.
-  reg [          2:0] inc_count       [0:DBD_NVNO*OUT_NCNT-1];
-  reg                 inc_dstat_valid;
-  reg [DBD_VNO_W-1:0] inc_dstat_vno;
+  reg [           2:0] inc_count        [0:DBD_NVNO*OUT_NCNT-1];
+  reg                  inc_dstat_valid;
+  reg [ DBD_VNO_W-1:0] inc_dstat_vno;
   reg [DBD_DCLK_W-1:0] inc_dstat_clocks;
   reg [DBD_ITER_W-1:0] inc_dstat_iters;
-  reg [ DBD_NVNO-1:0] inc_drop;
+  reg [  DBD_NVNO-1:0] inc_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -204,8 +204,9 @@ module dbd_sch_adm (
 
   wire [SCH_USED_W:0] req_need = req_long ? SCH_LONG_PAGES[SCH_USED_W:0] : 1;
   wire [SCH_USED_W:0] req_after = {1'b0, used[req_vno]} + req_need;
+  localparam [31:0] QUOTA_STEP = DBD_QUOTA_W;  // unsigned for the index product
   wire [31:0] req_index = {{(32 - DBD_VNO_W) {1'b0}}, req_vno};
-  wire [DBD_QUOTA_W-1:0] req_quota = cfg_vno_quota[req_index*$unsigned(DBD_QUOTA_W)+:DBD_QUOTA_W];
+  wire [DBD_QUOTA_W-1:0] req_quota = cfg_vno_quota[req_index*QUOTA_STEP+:DBD_QUOTA_W];
   wire req_fits = (req_after <= {1'b0, req_quota}) && ({1'b0, free_count} >= req_need);
   wire req_grant = cfg_vno_en[req_vno] && req_fits;
 

@@ -195,8 +195,13 @@ module dbd_sch_drr (
     end
   end
 
+  // field strides of the per-VNO vectors, unsigned for the index products
+  localparam [31:0] QUANTUM_STEP = DBD_QUANTUM_W;
+  localparam [31:0] DESC_STEP = DBD_DESC_W;
+  localparam [31:0] ITER_STEP = DBD_ITER_W;
+
   wire [31:0] round_index = {{(32 - DBD_VNO_W) {1'b0}}, round_vno};
-  wire [DBD_QUANTUM_W-1:0] round_quantum = quantum[round_index*$unsigned(DBD_QUANTUM_W)+:DBD_QUANTUM_W];
+  wire [DBD_QUANTUM_W-1:0] round_quantum = quantum[round_index*QUANTUM_STEP+:DBD_QUANTUM_W];
   wire round_eligible = cfg_vno_en[round_vno] && fifo_nonempty[round_vno] &&
                         out_ring_avail[round_vno];
   wire [DBD_DEFICIT_W-1:0] round_deficit = deficit[round_vno];
@@ -215,7 +220,7 @@ module dbd_sch_drr (
   assign pop_valid  = scan_pop;
   assign pop_vno    = round_vno;
   assign meta_re    = scan_pop || rec_pt_req;
-  assign meta_raddr = scan_pop ? fifo_head[round_index*$unsigned(DBD_DESC_W)+:DBD_DESC_W] : rec_read_desc;
+  assign meta_raddr = scan_pop ? fifo_head[round_index*DESC_STEP+:DBD_DESC_W] : rec_read_desc;
 
   // A completion reads its metadata and Es/N0 during the page lookup, from a registered copy of
   // the descriptor, so the ldpc_done inputs never address a RAM. The copy is kept apart from
@@ -286,8 +291,8 @@ module dbd_sch_drr (
 
   always @(posedge clk) begin
     if (scan_pop) begin
-      sch_dec_desc <= fifo_head[round_index*$unsigned(DBD_DESC_W)+:DBD_DESC_W];
-      sch_dec_icap <= cfg_vno_icap[round_index*$unsigned(DBD_ITER_W)+:DBD_ITER_W];
+      sch_dec_desc <= fifo_head[round_index*DESC_STEP+:DBD_DESC_W];
+      sch_dec_icap <= cfg_vno_icap[round_index*ITER_STEP+:DBD_ITER_W];
     end
     if ((drr_state == SCH_DRR_DISP) && !sch_dec_valid) begin
       sch_dec_dir <= meta_rdata[SCH_META_DIR_LSB+:DBD_DIR_W];
