@@ -169,7 +169,10 @@ module dbd_out_rec_sva #(
     input logic [4:0] fetch_need,
     input logic wordq_push,
     input logic wordq_pop,
-    input logic beat_closes
+    input logic beat_closes,
+    input logic [2:0] bld_state,
+    input logic [6:0] bld_beat,
+    input logic [4:0] setup_len
 );
 
   // WORD QUEUE
@@ -186,6 +189,10 @@ module dbd_out_rec_sva #(
   a_burst_close_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
     beat_closes |-> fetch_need == 0 && fetch_inflight == 0 && wordq_count <= 1);
+  // the first burst of a record holds all 8 metadata beats, so its payload count is not negative
+  a_first_burst_meta :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bld_state == 3'd4 && bld_beat == 0 |-> setup_len >= 8);
   a_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_rd_req && !sch_out_gnt |=> out_rd_req && $stable(out_rd_word) && $stable(out_rd_page));
@@ -234,7 +241,10 @@ bind dbd_out_rec dbd_out_rec_sva u_out_rec_sva (
     .fetch_need    (fetch_need),
     .wordq_push    (wordq_push),
     .wordq_pop     (wordq_pop),
-    .beat_closes   (beat_closes)
+    .beat_closes   (beat_closes),
+    .bld_state     (bld_state),
+    .bld_beat      (bld_beat),
+    .setup_len     (setup_len)
 );
 
 bind dbd_out_axi dbd_out_axi_sva u_out_axi_sva (
