@@ -91,7 +91,7 @@ One burst is built at a time, and the VNOs with a burst to build are served roun
 Payload words are read from the LLR buffer ahead of the beats, into a queue of two words.
 A read is requested only while the words held plus the reads in flight are fewer than two, so returned data always has a place.
 Each burst reads exactly the words that hold its payload beats, starting with the word of its first payload beat, and the queue is empty again when the burst closes. A word shared by two bursts is read twice.
-With every read granted at once a word is usable four clocks after its request, and the credit comes back one clock after the word's last beat, which the six beats of the other word cover, so the builder writes one beat per clock into the data FIFO.
+With every read granted at once a word can be used four clocks after its request. The next read is requested one clock after the last beat of a word and returns while the six beats of the other word are written, so the builder writes one beat per clock into the data FIFO.
 
 The data FIFO holds 32 beats, and a burst is built only while it holds at most 15, so the whole burst fits.
 A burst's beats are all in the FIFO before its address is queued, and the FIFO starts a burst on the W channel only when the burst is complete in it.
