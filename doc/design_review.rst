@@ -165,3 +165,18 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - Each is split over two clocks with the same values. The ddc mixer and each halfband stage take one clock more, and the mf Farrow phase is kept as even and odd words so its latency is unchanged.
      - every ``unit ddc`` and ``unit mf`` seed, bit-exact to the model; mf seed ``back_to_back`` (a carrier due in consecutive clocks) with checker ``a_phase_landed``
+   * - DR-31
+     - The LLR buffer read data left sch straight from the SRAM macros, which take 9.0 ns from clock to data at the slow corner, and missed the unit's port budget by 0.77 ns.
+     - serious
+     - sch registers the read data, so data follow the grant by three clocks. ldpc writes each word into the posterior RAM in the clock it arrives, so decoder clocks per codeword are unchanged (542.6 on the back-end throughput test before and after).
+     - ``make synth`` (sch); sch checker latency properties; ``unit sch`` seeds; ``unit backend throughput``
+   * - DR-32
+     - out read one LLR word at a time, about 10 clocks per 6 W beats, and ``wvalid`` could pause inside a burst.
+     - minor
+     - Payload words are read ahead into a two-word queue under a credit, and the W FIFO releases a burst only when all its beats are in. Beats leave on consecutive clocks (1.00 per clock inside bursts, 0.60 on the old design).
+     - out unit seed ``line_rate``; checker properties ``a_w_no_gap`` and the queue credit checks
+   * - DR-33
+     - The out statistics counters summed up to five events and added the sum to the counter in the same clock.
+     - minor
+     - The per-counter sum is registered first and added in the next clock, so counts appear one clock later.
+     - ``unit out calm_sea``; top-level ``bus_error``
