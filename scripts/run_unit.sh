@@ -35,9 +35,12 @@ fi
 
 # verilator binary, assertions on, random initial state; one build serves every seed
 seed=$(( $(printf "%s" "$seed_name" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
+# a meet_<unit> bench builds against the RTL list of <unit>
+rtl_list=rtl/$unit.f
+case $unit in meet_*) rtl_list=rtl/${unit#meet_}.f ;; esac
 (
   flock 9
-  sources=$(cat "rtl/$unit.f" "dv/unit/$unit/tb.f")
+  sources=$(cat "$rtl_list" "dv/unit/$unit/tb.f")
   # rebuild when the sources differ from the last build, whatever the file times say
   digest=$(cat $sources rtl/include/*.vh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_$unit" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
@@ -47,7 +50,7 @@ seed=$(( $(printf "%s" "$seed_name" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
       --x-assign unique --x-initial unique "${cov_build[@]}" \
       -Irtl/include -Idv/common \
       --top-module "tb_$unit" -Mdir "$obj" \
-      -f "rtl/$unit.f" -f "dv/unit/$unit/tb.f" \
+      -f "$rtl_list" -f "dv/unit/$unit/tb.f" \
       >"$build_log" 2>&1 || { tail -40 "$build_log"; echo "FAIL $unit: build"; exit 1; }
     echo "$digest" >"$obj/sources.md5"
   fi

@@ -1,0 +1,699 @@
+`timescale 1ns / 1ps
+
+module tb_meet_out;
+
+  `include "dbd_defs.vh"
+
+  localparam int WATCHDOG = 20_000;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL [%0d] %s", cycle, msg);
+  endtask
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // DUT SIGNALS
+  logic psel, penable, pwrite;
+  logic [19:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready, pslverr;
+  logic [DBD_CFG_AW-1:0] cfg_addr;
+  logic [31:0] cfg_wdata;
+  logic cfg_write;
+  logic cfg_mf_valid, cfg_btp_valid, cfg_det_valid, cfg_hdr_valid, cfg_ldpc_valid;
+  logic mf_cfg_ready, btp_cfg_ready, det_cfg_ready, hdr_cfg_ready, ldpc_cfg_ready;
+  logic [31:0] mf_cfg_rdata, btp_cfg_rdata, det_cfg_rdata, hdr_cfg_rdata, ldpc_cfg_rdata;
+  logic mf_cfg_err, btp_cfg_err, det_cfg_err, hdr_cfg_err, ldpc_cfg_err;
+  logic [7:0] cfg_car_en;
+  logic [23:0] cfg_car_decim;
+  logic [15:0] cfg_car_rolloff;
+  logic [15:0] cfg_car_uwsel;
+  logic [55:0] cfg_car_l0;
+  logic [39:0] cfg_car_win;
+  logic [255:0] cfg_car_nco;
+  logic [255:0] cfg_car_mfstep;
+  logic [191:0] cfg_car_cps;
+  logic [191:0] cfg_car_dueofs;
+  logic [87:0] cfg_car_rbase;
+  logic [95:0] cfg_car_rsize;
+  logic [63:0] cfg_car_loop;
+  logic [7:0] cfg_vno_en;
+  logic [55:0] cfg_vno_quota;
+  logic [159:0] cfg_vno_quantum;
+  logic [47:0] cfg_vno_icap;
+  logic [15:0] cfg_det_eta;
+  logic [2:0] cfg_hdr_dmax;
+  logic det_evt0_valid, det_evt1_valid, hdr_evt_valid, sch_evt_valid, btp_ooo_valid;
+  logic [2:0] det_evt0_vno, det_evt1_vno, hdr_evt_vno, sch_evt_vno, btp_ooo_vno;
+  logic [3:0] det_evt0_code, det_evt1_code, hdr_evt_code, sch_evt_code;
+  logic sch_dstat_valid;
+  logic [2:0] sch_dstat_vno;
+  logic [19:0] sch_dstat_clocks;
+  logic [5:0] sch_dstat_iters;
+  logic [7:0] mf_ovf;
+  logic [7:0] out_ring_avail;
+  logic sch_resv_valid, sch_unresv_valid;
+  logic [2:0] sch_resv_vno, sch_unresv_vno;
+  logic sch_rec_valid, out_rec_ready;
+  logic [6:0] sch_rec_desc, sch_rec_page;
+  logic [2:0] sch_rec_vno, sch_rec_car;
+  logic [1:0] sch_rec_sfn;
+  logic [10:0] sch_rec_slot;
+  logic [2:0] sch_rec_modcod;
+  logic [1:0] sch_rec_mod;
+  logic [3:0] sch_rec_code;
+  logic sch_rec_long;
+  logic [47:0] sch_rec_sftime;
+  logic [15:0] sch_rec_esno;
+  logic [31:0] sch_rec_timing;
+  logic [23:0] sch_rec_freq;
+  logic [5:0] sch_rec_iters;
+  logic sch_rec_synd_ok, sch_rec_crc_ok;
+  logic [19:0] sch_rec_clocks;
+  logic [15:0] sch_rec_bytes;
+  logic out_rel_valid;
+  logic [6:0] out_rel_desc;
+  logic out_rel_err;
+  logic out_rd_req, sch_out_gnt, sch_out_rvalid;
+  logic [6:0] out_rd_page;
+  logic [6:0] out_rd_word;
+  logic [383:0] sch_out_rdata;
+  logic [7:0] sch_vno_idle;
+  logic [55:0] sch_vno_pages;
+  logic [2:0] m_axi_awid;
+  logic [31:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_awlock;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid, m_axi_awready;
+  logic [63:0] m_axi_wdata;
+  logic [7:0] m_axi_wstrb;
+  logic m_axi_wlast, m_axi_wvalid, m_axi_wready;
+  logic [2:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid, m_axi_bready;
+  logic [7:0] irq;
+
+  dbd_out dut (.*);
+
+  // Probes used only to place a request in the clock of an internal event.
+  wire release_next = dut.u_track.rel_any;
+  wire release_now = dut.u_track.rel_evt_valid;
+  wire release_ok = dut.u_track.rel_evt_ok;
+  wire access_now = dut.u_regs.reg_access;
+  wire aw_load_now = dut.u_axi.aw_load;
+
+  // APB MASTER
+  // A write takes effect at the end of the first clock of its access phase, called A below.
+  task automatic apb_setup(input bit write, input logic [19:0] addr, input logic [31:0] data);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? 4'hF : 4'h0;
+    pprot = 3'b010;
+  endtask
+
+  task automatic apb_access();
+    tick();
+    penable = 1'b1;
+    #1;
+  endtask
+
+  logic [7:0] irq_at_answer;
+
+  // Ends in the clock after the answer.
+  task automatic apb_finish(output logic [31:0] rdata);
+    tick();
+    if (!pready) fail("region 0 access did not answer in its second access clock");
+    if (pslverr) fail($sformatf("PSLVERR on %05h", paddr));
+    rdata = prdata;
+    irq_at_answer = irq;
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [19:0] addr, input logic [31:0] data);
+    logic [31:0] r;
+    apb_setup(1'b1, addr, data);
+    apb_access();
+    apb_finish(r);
+  endtask
+
+  task automatic rd(input logic [19:0] addr, output logic [31:0] data);
+    apb_setup(1'b0, addr, 32'd0);
+    apb_access();
+    apb_finish(data);
+  endtask
+
+  task automatic rd_check(input logic [19:0] addr, input logic [31:0] mask, input logic [31:0] exp,
+                          input string what);
+    logic [31:0] r;
+    rd(addr, r);
+    if ((r & mask) !== exp) fail($sformatf("%s: read %05h = %08h, expected %08h under %08h",
+                                           what, addr, r, exp, mask));
+  endtask
+
+  task automatic meet(input bit hit, input string what);
+    if (!hit) fail($sformatf("%s: the request missed its clock", what));
+  endtask
+
+  function automatic logic [19:0] vreg(input int v, input int ofs);
+    return 20'h00400 + v * 20'h40 + ofs;
+  endfunction
+
+  function automatic logic [19:0] creg(input int v, input int k);
+    return 20'h00800 + v * 20'h40 + 4 * k;
+  endfunction
+
+  localparam logic [19:0] CTRL = 20'h00004;
+  localparam logic [19:0] STATUS = 20'h00008;
+  localparam logic [19:0] MF_OVF = 20'h00014;
+  localparam int VNO_CTRL = 8'h00;
+  localparam int VNO_STATUS = 8'h04;
+  localparam int VNO_IRQ_MASK = 8'h08;
+  localparam int RING_BASE = 8'h18;
+  localparam int RING_CFG = 8'h1C;
+  localparam int RING_PROD = 8'h20;
+  localparam int RING_CONS = 8'h24;
+  localparam int HALTED = 8;
+
+  // EVENTS AND RECORDS
+  task automatic reserve(input int v);
+    sch_resv_valid = 1'b1;
+    sch_resv_vno = v[2:0];
+    tick();
+    sch_resv_valid = 1'b0;
+  endtask
+
+  int next_desc = 0;
+
+  // One record of VNO v with no payload, so it is the 8 metadata beats in one burst.
+  task automatic send_record(input int v);
+    sch_rec_desc = next_desc[6:0];
+    sch_rec_page = next_desc[6:0];
+    next_desc++;
+    sch_rec_vno = v[2:0];
+    sch_rec_car = 3'd0;
+    sch_rec_sfn = 2'd1;
+    sch_rec_slot = 11'd5;
+    sch_rec_modcod = 3'd2;
+    sch_rec_mod = 2'd0;
+    sch_rec_code = 4'd1;
+    sch_rec_long = 1'b0;
+    sch_rec_sftime = 48'd1000;
+    sch_rec_esno = 16'd512;
+    sch_rec_timing = 32'd0;
+    sch_rec_freq = 24'd0;
+    sch_rec_iters = 6'd4;
+    sch_rec_synd_ok = 1'b1;
+    sch_rec_crc_ok = 1'b1;
+    sch_rec_clocks = 20'd500;
+    sch_rec_bytes = 16'd0;
+    sch_rec_valid = 1'b1;
+    tick();
+    sch_rec_valid = 1'b0;
+  endtask
+
+  task automatic ring_setup(input int v, input int log2);
+    wr(vreg(v, RING_BASE), 32'h0010_0000 * (v + 1));
+    wr(vreg(v, RING_CFG), {16'd0, 8'd1, 4'd0, log2[3:0]});
+    wr(vreg(v, RING_CONS), 32'd0);
+    wr(vreg(v, VNO_CTRL), 32'd1);
+  endtask
+
+  // AXI SUBORDINATE
+  // Addresses and data are taken at once unless held; responses are sent by the tests or,
+  // with auto_okay, one OKAY per completed burst.
+  bit hold_aw = 1'b0;
+  int aw_seen[8];
+  int aw_total = 0;
+  int beats_total = 0;
+  int okay_owed[$];
+  bit auto_okay = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready) begin
+      aw_seen[m_axi_awid]++;
+      aw_total++;
+      okay_owed.push_back(m_axi_awid);
+    end
+    if (rst_n && m_axi_wvalid && m_axi_wready) beats_total++;
+  end
+
+  initial begin
+    m_axi_awready = 1'b0;
+    m_axi_wready = 1'b0;
+    m_axi_bvalid = 1'b0;
+    m_axi_bid = '0;
+    m_axi_bresp = '0;
+    forever begin
+      tick();
+      m_axi_awready = !hold_aw;
+      m_axi_wready = 1'b1;
+      if (auto_okay && okay_owed.size() != 0 && !m_axi_bvalid) begin
+        m_axi_bvalid = 1'b1;
+        m_axi_bid = okay_owed.pop_front();
+        m_axi_bresp = 2'b00;
+      end else if (auto_okay) begin
+        m_axi_bvalid = 1'b0;
+      end
+    end
+  end
+
+  // Presents one response in the current clock and removes it after the clock.
+  task automatic respond(input int v, input logic [1:0] resp);
+    if (!m_axi_bready) fail("BREADY low outside reset");
+    m_axi_bvalid = 1'b1;
+    m_axi_bid = v[2:0];
+    m_axi_bresp = resp;
+    fork
+      begin
+        tick();
+        m_axi_bvalid = 1'b0;
+      end
+    join_none
+    #0;
+  endtask
+
+  task automatic wait_bursts(input int v, input int count);
+    int guard = 0;
+    while (aw_seen[v] < count) begin
+      tick();
+      if (++guard > 500) begin
+        fail($sformatf("VNO %0d sent %0d bursts, expected %0d", v, aw_seen[v], count));
+        return;
+      end
+    end
+    tick(4);
+  endtask
+
+  task automatic wait_release_next();
+    int guard = 0;
+    while (!release_next) begin
+      tick();
+      if (++guard > 200) begin
+        fail("no record release");
+        return;
+      end
+    end
+  endtask
+
+  // CASES
+  task automatic t_stats_at_increment();
+    logic [31:0] r;
+    for (int n = 0; n < 3; n++) begin
+      det_evt0_valid = 1'b1;
+      det_evt0_vno = 3'd2;
+      det_evt0_code = DBD_EVT_NO_DETECT;
+      tick();
+      det_evt0_valid = 1'b0;
+      tick();
+    end
+    tick(4);
+
+    // the event enters the counter at the end of the clock after the port clock
+    det_evt0_valid = 1'b1;
+    apb_setup(1'b0, creg(2, DBD_EVT_NO_DETECT), 32'd0);
+    apb_access();
+    det_evt0_valid = 1'b0;
+    meet(dut.u_stats.evt0_valid && access_now, "counter read at its increment");
+    apb_finish(r);
+    tick();
+    if (r !== 32'd3) fail($sformatf("read at the increment gave %0d, expected 3", r));
+    rd_check(creg(2, DBD_EVT_NO_DETECT), 32'hFFFF_FFFF, 32'd4, "next read");
+  endtask
+
+  task automatic t_stats_same_clock();
+    {det_evt0_valid, det_evt1_valid, hdr_evt_valid, sch_evt_valid} = 4'hF;
+    {det_evt0_vno, det_evt1_vno, hdr_evt_vno, sch_evt_vno} = {4{3'd5}};
+    {det_evt0_code, det_evt1_code, hdr_evt_code, sch_evt_code} = {4{DBD_EVT_HDR_MISMATCH}};
+    tick();
+    {det_evt0_valid, det_evt1_valid, hdr_evt_valid, sch_evt_valid} = 4'h0;
+    tick(4);
+    rd_check(creg(5, DBD_EVT_HDR_MISMATCH), 32'hFFFF_FFFF, 32'd4, "four events in one clock");
+  endtask
+
+  task automatic t_ovf_clear_at_pulse();
+    mf_ovf = 8'h08;
+    tick();
+    mf_ovf = 8'h00;
+    tick(2);
+    rd_check(MF_OVF, 32'hFF, 32'h08, "overflow flag");
+
+    apb_setup(1'b1, MF_OVF, 32'h08);
+    apb_access();
+    mf_ovf = 8'h08;
+    fork
+      begin
+        tick();
+        mf_ovf = 8'h00;
+      end
+    join_none
+    meet(access_now, "MF_OVF clear at a pulse");
+    begin
+      logic [31:0] r;
+      apb_finish(r);
+    end
+    rd_check(MF_OVF, 32'hFF, 32'h08, "flag after a clear that met a pulse");
+    rd_check(20'h00100 + 3 * 20'h20 + 20'h18, 32'hFFFF, 32'd2, "overflow count");
+    wr(MF_OVF, 32'h08);
+    rd_check(MF_OVF, 32'hFF, 32'h00, "flag after a plain clear");
+  endtask
+
+  // Raises VNO v's DROP status two clocks from now with a drop event.
+  task automatic drop_event(input int v);
+    det_evt0_valid = 1'b1;
+    det_evt0_vno = v[2:0];
+    det_evt0_code = DBD_EVT_NO_DETECT;
+    tick();
+    det_evt0_valid = 1'b0;
+  endtask
+
+  task automatic t_w1c_at_set();
+    logic [31:0] r;
+    drop_event(4);
+    tick(4);
+    rd_check(vreg(4, VNO_STATUS), 32'h7, 32'h4, "DROP set");
+
+    drop_event(4);
+    apb_setup(1'b1, vreg(4, VNO_STATUS), 32'h4);
+    apb_access();
+    meet(dut.u_regs.set_drop[4] && access_now, "W1C at the set");
+    apb_finish(r);
+    tick();
+    rd_check(vreg(4, VNO_STATUS), 32'h7, 32'h4, "DROP after a clear that met a set");
+    wr(vreg(4, VNO_STATUS), 32'h4);
+    rd_check(vreg(4, VNO_STATUS), 32'h7, 32'h0, "DROP after a plain clear");
+  endtask
+
+  task automatic t_mask_at_set();
+    logic [31:0] r;
+    drop_event(6);
+    apb_setup(1'b1, vreg(6, VNO_IRQ_MASK), 32'h4);
+    apb_access();
+    meet(dut.u_regs.set_drop[6] && access_now, "mask write at the set");
+    apb_finish(r);
+    if (irq_at_answer[6]) fail("irq in the first clock after the mask and status change");
+    if (!irq[6]) fail("irq not raised in the second clock after the mask and status change");
+    tick(3);
+    if (!irq[6]) fail("irq fell");
+  endtask
+
+  task automatic t_cons_at_prod();
+    logic [31:0] r;
+    ring_setup(1, 0);
+    reserve(1);
+    tick(2);
+    if (out_ring_avail[1]) fail("one-entry ring still available after its reservation");
+    send_record(1);
+    wait_bursts(1, 1);
+    respond(1, 2'b00);
+    wait_release_next();
+    apb_setup(1'b1, vreg(1, RING_CONS), 32'd1);
+    apb_access();
+    meet(release_now && release_ok && access_now, "RING_CONS write at the producer advance");
+    apb_finish(r);
+    tick();
+    rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
+    rd_check(vreg(1, RING_CONS), 32'hFFFF, 32'd1, "RING_CONS");
+    if (!out_ring_avail[1]) fail("entry freed by the consumer write not available");
+    reserve(1);
+    tick(2);
+    if (out_ring_avail[1]) fail("ring available after the entry was reserved again");
+  endtask
+
+  task automatic t_cons_at_reservation();
+    logic [31:0] r;
+    ring_setup(1, 1);
+    reserve(1);
+    send_record(1);
+    wait_bursts(1, 1);
+    respond(1, 2'b00);
+    tick(8);
+    rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
+    if (!out_ring_avail[1]) fail("two-entry ring with one record not available");
+
+    apb_setup(1'b1, vreg(1, RING_CONS), 32'd1);
+    apb_access();
+    sch_resv_valid = 1'b1;
+    sch_resv_vno = 3'd1;
+    fork
+      begin
+        tick();
+        sch_resv_valid = 1'b0;
+      end
+    join_none
+    meet(access_now, "RING_CONS write at a reservation");
+    apb_finish(r);
+    if (!out_ring_avail[1]) fail("ring full after one reservation and the consumer write");
+    reserve(1);
+    tick(2);
+    if (out_ring_avail[1]) fail("ring available with both entries reserved");
+  endtask
+
+  // Starts a record of VNO 3 with no response yet and returns when its burst has been sent.
+  task automatic records_in_flight(input int count);
+    ring_setup(3, 2);
+    for (int n = 0; n < count; n++) reserve(3);
+    for (int n = 0; n < count; n++) send_record(3);
+    wait_bursts(3, count);
+  endtask
+
+  task automatic drain_and_check_halted(input bit halted, input string what);
+    tick(20);
+    rd_check(vreg(3, VNO_STATUS), 32'h102, {23'd0, halted, 8'h02}, what);
+    rd_check(vreg(3, RING_PROD), 32'hFFFF, 32'd0, {what, ", RING_PROD"});
+  endtask
+
+  task automatic t_restart_at_release();
+    logic [31:0] r;
+    records_in_flight(1);
+    respond(3, 2'b10);
+    wait_release_next();
+    apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
+    apb_access();
+    meet(release_now && !release_ok && access_now, "RESTART at the release");
+    apb_finish(r);
+    drain_and_check_halted(1'b0, "RESTART at the release of the last record");
+    rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd1, "bus error drops");
+  endtask
+
+  task automatic t_restart_at_bus_error();
+    logic [31:0] r;
+    records_in_flight(2);
+    respond(3, 2'b10);
+    tick(6);
+    apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
+    apb_access();
+    respond(3, 2'b10);
+    meet(dut.u_track.ring_halted[3] && access_now && m_axi_bvalid, "RESTART at an error response");
+    apb_finish(r);
+    drain_and_check_halted(1'b0, "RESTART in the clock of a later error response");
+    rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
+  endtask
+
+  task automatic t_restart_before_late_error();
+    logic [31:0] r;
+    records_in_flight(2);
+    respond(3, 2'b10);
+    tick(6);
+    apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
+    apb_access();
+    meet(dut.u_track.ring_halted[3] && access_now, "RESTART of a halted ring");
+    apb_finish(r);
+    tick(2);
+    respond(3, 2'b10);
+    drain_and_check_halted(1'b0, "RESTART before the error response of a record in flight");
+    rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
+  endtask
+
+  task automatic t_restart_at_halting_error();
+    logic [31:0] r;
+    records_in_flight(1);
+    apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
+    apb_access();
+    respond(3, 2'b10);
+    meet(!dut.u_track.ring_halted[3] && access_now && m_axi_bvalid,
+         "RESTART at the halting error response");
+    apb_finish(r);
+    drain_and_check_halted(1'b1, "RESTART in the clock of the error that halts the ring");
+  endtask
+
+  task automatic t_disable_at_release();
+    logic [31:0] r;
+    ring_setup(1, 2);
+    reserve(1);
+    send_record(1);
+    wait_bursts(1, 1);
+    respond(1, 2'b00);
+    wait_release_next();
+    apb_setup(1'b1, vreg(1, VNO_CTRL), 32'h0);
+    apb_access();
+    meet(release_now && release_ok && access_now, "disable at the release");
+    apb_finish(r);
+    tick(4);
+    if (out_ring_avail[1]) fail("disabled VNO still takes reservations");
+    rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
+    rd_check(vreg(1, VNO_STATUS), 32'h107, 32'h001, "RECORD set, no error, not halted");
+    rd_check(creg(1, DBD_EVT_RECORD), 32'hFFFF_FFFF, 32'd1, "records written");
+    rd_check(creg(1, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd0, "bus error drops");
+  endtask
+
+  task automatic t_disable_at_bus_error();
+    logic [31:0] r;
+    records_in_flight(1);
+    apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h0);
+    apb_access();
+    respond(3, 2'b10);
+    meet(access_now && m_axi_bvalid, "disable at an error response");
+    apb_finish(r);
+    drain_and_check_halted(1'b1, "disable in the clock of an error response");
+    rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd1, "bus error drops");
+    wr(vreg(3, VNO_CTRL), 32'h1);
+    tick(4);
+    if (out_ring_avail[3]) fail("halted ring available after the enable alone");
+    wr(vreg(3, VNO_CTRL), 32'h3);
+    tick(6);
+    rd_check(vreg(3, VNO_STATUS), 32'h100, 32'h000, "HALTED after RESTART");
+    if (!out_ring_avail[3]) fail("ring not available after RESTART");
+  endtask
+
+  task automatic t_stop_at_burst_start();
+    logic [31:0] r;
+    int guard;
+    int aw_at_stop;
+    ring_setup(0, 2);
+    ring_setup(1, 2);
+    ring_setup(2, 2);
+    hold_aw = 1'b1;
+    for (int v = 0; v < 3; v++) reserve(v);
+    for (int v = 0; v < 3; v++) send_record(v);
+
+    guard = 0;
+    while (!aw_load_now) begin
+      tick();
+      if (++guard > 200) begin
+        fail("no burst");
+        return;
+      end
+    end
+    apb_setup(1'b1, CTRL, 32'h1);
+    apb_access();
+    meet(m_axi_awvalid && access_now && aw_total == 0, "AXI_STOP at the first AWVALID");
+    apb_finish(r);
+    aw_at_stop = aw_total;
+    tick(2);
+    if (!m_axi_awvalid) fail("AWVALID withdrawn after AXI_STOP");
+    hold_aw = 1'b0;
+    auto_okay = 1'b1;
+    tick(120);
+    if (aw_seen[0] != 1) fail($sformatf("the burst started at AXI_STOP was sent %0d times", aw_seen[0]));
+    if (beats_total != 8 * aw_total) fail($sformatf("%0d beats for %0d bursts", beats_total, aw_total));
+    if (aw_seen[2] != 0) fail("a record not yet begun was started under AXI_STOP");
+    rd_check(STATUS, 32'h1, 32'h1, "AXI_IDLE under AXI_STOP");
+    wr(CTRL, 32'h0);
+    tick(60);
+    if (aw_seen[2] != 1) fail("record held by AXI_STOP not sent after the clear");
+  endtask
+
+  // RUN
+  string test_name;
+  string vectors;
+
+  initial begin
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    {mf_cfg_ready, btp_cfg_ready, det_cfg_ready, hdr_cfg_ready, ldpc_cfg_ready} = '0;
+    {mf_cfg_err, btp_cfg_err, det_cfg_err, hdr_cfg_err, ldpc_cfg_err} = '0;
+    {mf_cfg_rdata, btp_cfg_rdata, det_cfg_rdata, hdr_cfg_rdata, ldpc_cfg_rdata} = '0;
+    {det_evt0_valid, det_evt1_valid, hdr_evt_valid, sch_evt_valid, btp_ooo_valid} = '0;
+    {det_evt0_vno, det_evt1_vno, hdr_evt_vno, sch_evt_vno, btp_ooo_vno} = '0;
+    {det_evt0_code, det_evt1_code, hdr_evt_code, sch_evt_code} = '0;
+    sch_dstat_valid = 0;
+    sch_dstat_vno = 0;
+    sch_dstat_clocks = 0;
+    sch_dstat_iters = 0;
+    mf_ovf = 0;
+    sch_resv_valid = 0;
+    sch_resv_vno = 0;
+    sch_unresv_valid = 0;
+    sch_unresv_vno = 0;
+    sch_rec_valid = 0;
+    sch_out_gnt = 0;
+    sch_out_rvalid = 0;
+    sch_out_rdata = '0;
+    sch_vno_idle = 8'hFF;
+    sch_vno_pages = '0;
+
+    // the case is named by the seed, the last part of the run folder
+    test_name = "";
+    if ($value$plusargs("vectors=%s", vectors)) begin
+      for (int i = vectors.len() - 1; i >= 0; i--) begin
+        if (vectors[i] == "/") begin
+          test_name = vectors.substr(i + 1, vectors.len() - 1);
+          break;
+        end
+      end
+    end
+
+    rst_n = 0;
+    tick(3);
+    rst_n = 1;
+    tick(4);
+    case (test_name)
+      "stats_at_increment": t_stats_at_increment();
+      "stats_same_clock": t_stats_same_clock();
+      "ovf_clear_at_pulse": t_ovf_clear_at_pulse();
+      "w1c_at_set": t_w1c_at_set();
+      "mask_at_set": t_mask_at_set();
+      "cons_at_prod": t_cons_at_prod();
+      "cons_at_reservation": t_cons_at_reservation();
+      "restart_at_release": t_restart_at_release();
+      "restart_at_bus_error": t_restart_at_bus_error();
+      "restart_before_late_error": t_restart_before_late_error();
+      "restart_at_halting_error": t_restart_at_halting_error();
+      "disable_at_release": t_disable_at_release();
+      "disable_at_bus_error": t_disable_at_bus_error();
+      "stop_at_burst_start": t_stop_at_burst_start();
+      default: fail($sformatf("unknown case '%s'", test_name));
+    endcase
+    tick(10);
+    if (errors == 0) $display("PASS tb_meet_out %s, %0d clocks", test_name, cycle);
+    else $display("FAIL tb_meet_out %s, %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
