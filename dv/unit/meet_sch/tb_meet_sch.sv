@@ -1,0 +1,333 @@
+`timescale 1ns / 1ps
+
+module tb_meet_sch;
+
+  `include "dbd_defs.vh"
+
+  localparam int NV = DBD_NVNO;
+  localparam int WATCHDOG = 20_000;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL [%0d] %s", cycle, msg);
+  endtask
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // DUT SIGNALS
+  logic [NV-1:0] cfg_vno_en;
+  logic [NV*DBD_QUOTA_W-1:0] cfg_vno_quota;
+  logic [NV*DBD_QUANTUM_W-1:0] cfg_vno_quantum;
+  logic [NV*DBD_ITER_W-1:0] cfg_vno_icap;
+  logic hdr_adm_valid;
+  logic sch_adm_ready;
+  logic [DBD_CAR_W-1:0] hdr_adm_car;
+  logic [DBD_VNO_W-1:0] hdr_adm_vno;
+  logic [DBD_SLOT_W-1:0] hdr_adm_slot;
+  logic [DBD_MODCOD_W-1:0] hdr_adm_modcod;
+  logic [DBD_MC_W-1:0] hdr_adm_mc;
+  logic [DBD_DIR_W-1:0] hdr_adm_dir;
+  logic [DBD_TIMING_W-1:0] hdr_adm_timing;
+  logic [DBD_SFN_W-1:0] hdr_adm_sfn;
+  logic [DBD_TIME_W-1:0] hdr_adm_sftime;
+  logic [DBD_FREQ_W-1:0] hdr_adm_freq;
+  logic sch_adm_valid;
+  logic [DBD_CAR_W-1:0] sch_adm_car;
+  logic sch_adm_grant;
+  logic [DBD_DESC_W-1:0] sch_adm_desc;
+  logic dmp_wr_req;
+  logic sch_dmp_gnt;
+  logic [DBD_DESC_W-1:0] dmp_wr_desc;
+  logic [DBD_CW_WORD_W-1:0] dmp_wr_word;
+  logic [DBD_WORD_W-1:0] dmp_wr_data;
+  logic dmp_end_valid;
+  logic [DBD_DESC_W-1:0] dmp_end_desc;
+  logic [DBD_END_W-1:0] dmp_end_code;
+  logic [DBD_ESNO_W-1:0] dmp_end_esno;
+  logic ldpc_rd_req;
+  logic sch_ldpc_rgnt;
+  logic [DBD_CW_WORD_W-1:0] ldpc_rd_word;
+  logic sch_ldpc_rvalid;
+  logic [DBD_WORD_W-1:0] sch_ldpc_rdata;
+  logic ldpc_wr_req;
+  logic sch_ldpc_wgnt;
+  logic [DBD_CW_WORD_W-1:0] ldpc_wr_word;
+  logic [DBD_WORD_W-1:0] ldpc_wr_data;
+  logic sch_dec_valid;
+  logic ldpc_dec_ready;
+  logic [DBD_DESC_W-1:0] sch_dec_desc;
+  logic [DBD_DIR_W-1:0] sch_dec_dir;
+  logic [DBD_ITER_W-1:0] sch_dec_icap;
+  logic ldpc_done_valid;
+  logic [DBD_DESC_W-1:0] ldpc_done_desc;
+  logic [DBD_ITER_W-1:0] ldpc_done_iters;
+  logic [DBD_DCLK_W-1:0] ldpc_done_clocks;
+  logic ldpc_done_synd_ok;
+  logic ldpc_done_crc_ok;
+  logic sch_code_rel_valid;
+  logic [DBD_CODE_W-1:0] sch_code_rel_id;
+  logic [NV-1:0] out_ring_avail;
+  logic sch_resv_valid;
+  logic [DBD_VNO_W-1:0] sch_resv_vno;
+  logic sch_unresv_valid;
+  logic [DBD_VNO_W-1:0] sch_unresv_vno;
+  logic sch_rec_valid;
+  logic out_rec_ready;
+  logic [DBD_DESC_W-1:0] sch_rec_desc;
+  logic [DBD_PAGE_W-1:0] sch_rec_page;
+  logic [DBD_VNO_W-1:0] sch_rec_vno;
+  logic [DBD_CAR_W-1:0] sch_rec_car;
+  logic [DBD_SFN_W-1:0] sch_rec_sfn;
+  logic [DBD_SLOT_W-1:0] sch_rec_slot;
+  logic [DBD_MODCOD_W-1:0] sch_rec_modcod;
+  logic [1:0] sch_rec_mod;
+  logic [DBD_CODE_W-1:0] sch_rec_code;
+  logic sch_rec_long;
+  logic [DBD_TIME_W-1:0] sch_rec_sftime;
+  logic [DBD_ESNO_W-1:0] sch_rec_esno;
+  logic [DBD_TIMING_W-1:0] sch_rec_timing;
+  logic [DBD_FREQ_W-1:0] sch_rec_freq;
+  logic [DBD_ITER_W-1:0] sch_rec_iters;
+  logic sch_rec_synd_ok;
+  logic sch_rec_crc_ok;
+  logic [DBD_DCLK_W-1:0] sch_rec_clocks;
+  logic [15:0] sch_rec_bytes;
+  logic out_rel_valid;
+  logic [DBD_DESC_W-1:0] out_rel_desc;
+  logic out_rel_err;
+  logic out_rd_req;
+  logic sch_out_gnt;
+  logic [DBD_PAGE_W-1:0] out_rd_page;
+  logic [DBD_CW_WORD_W-1:0] out_rd_word;
+  logic sch_out_rvalid;
+  logic [DBD_WORD_W-1:0] sch_out_rdata;
+  logic [NV-1:0] sch_vno_idle;
+  logic [NV*DBD_QUOTA_W-1:0] sch_vno_pages;
+  logic sch_evt_valid;
+  logic [DBD_VNO_W-1:0] sch_evt_vno;
+  logic [DBD_EVT_W-1:0] sch_evt_code;
+  logic sch_dstat_valid;
+  logic [DBD_VNO_W-1:0] sch_dstat_vno;
+  logic [DBD_DCLK_W-1:0] sch_dstat_clocks;
+  logic [DBD_ITER_W-1:0] sch_dstat_iters;
+
+  dbd_sch dut (.*);
+
+  // EVENTS SEEN
+  int evt_count[NV][16];
+
+  always @(posedge clk) begin
+    if (rst_n && sch_evt_valid) evt_count[sch_evt_vno][sch_evt_code]++;
+  end
+
+  function automatic int pages_of(input int v);
+    return int'(sch_vno_pages[v*DBD_QUOTA_W+:DBD_QUOTA_W]);
+  endfunction
+
+  // ADMISSION
+  // Offers one short request of VNO v and returns in the deciding clock, the clock after the
+  // transfer, with the decision checked to be there.
+  task automatic request(input int v, input int slot);
+    int guard = 0;
+    hdr_adm_valid = 1'b1;
+    hdr_adm_car = 3'd2;
+    hdr_adm_vno = v[2:0];
+    hdr_adm_slot = slot[10:0];
+    hdr_adm_modcod = 3'd1;
+    hdr_adm_mc = '0;
+    hdr_adm_mc[DBD_MC_VALID_BIT] = 1'b1;
+    hdr_adm_dir = '0;
+    hdr_adm_timing = '0;
+    hdr_adm_sfn = 2'd1;
+    hdr_adm_sftime = 48'd100;
+    hdr_adm_freq = '0;
+    while (!sch_adm_ready) begin
+      tick();
+      if (++guard > 100) begin
+        fail("admission never ready");
+        return;
+      end
+    end
+    tick();
+    hdr_adm_valid = 1'b0;
+    if (!dut.u_adm.adm_decide) fail("the request is not decided in the clock after its transfer");
+  endtask
+
+  // Waits for the answer and returns the grant and descriptor.
+  task automatic answer(output bit grant, output logic [DBD_DESC_W-1:0] desc);
+    int guard = 0;
+    while (!sch_adm_valid) begin
+      tick();
+      if (++guard > 16) begin
+        fail("no admission answer within 16 clocks");
+        return;
+      end
+    end
+    grant = sch_adm_grant;
+    desc = sch_adm_desc;
+    tick();
+  endtask
+
+  // A register write whose access clock is the deciding clock reaches the port in the next clock.
+  task automatic set_enable_next(input int v, input bit en);
+    tick();
+    cfg_vno_en[v] = en;
+  endtask
+
+  task automatic set_quota_next(input int v, input int pages);
+    tick();
+    cfg_vno_quota[v*DBD_QUOTA_W+:DBD_QUOTA_W] = pages[DBD_QUOTA_W-1:0];
+  endtask
+
+  // CASES
+  task automatic t_enable_at_admission();
+    bit grant;
+    logic [DBD_DESC_W-1:0] desc;
+
+    // disabled in the deciding clock: admitted, then flushed when its demapping ends
+    cfg_vno_en[3] = 1'b1;
+    tick(2);
+    request(3, 10);
+    set_enable_next(3, 1'b0);
+    answer(grant, desc);
+    if (!grant) fail("request decided in the clock of the disable write was refused");
+    tick(2);
+    dmp_end_valid = 1'b1;
+    dmp_end_desc = desc;
+    dmp_end_code = DBD_END_DONE;
+    dmp_end_esno = '0;
+    tick();
+    dmp_end_valid = 1'b0;
+    tick(16);
+    if (evt_count[3][DBD_EVT_FLUSHED] != 1) fail("admitted codeword of the disabled VNO not flushed");
+    if (evt_count[3][DBD_EVT_QUOTA] != 0) fail("admitted codeword counted as 'quota'");
+    if (pages_of(3) != 0) fail($sformatf("VNO 3 holds %0d pages after the flush", pages_of(3)));
+
+    // enabled in the deciding clock: refused
+    request(3, 11);
+    set_enable_next(3, 1'b1);
+    answer(grant, desc);
+    if (grant) fail("request decided in the clock of the enable write was granted");
+    tick(8);
+    if (evt_count[3][DBD_EVT_QUOTA] != 1) fail("refusal not counted as 'quota'");
+    request(3, 12);
+    answer(grant, desc);
+    if (!grant) fail("request after the enable refused");
+  endtask
+
+  task automatic t_quota_at_admission();
+    bit grant;
+    logic [DBD_DESC_W-1:0] desc;
+    cfg_vno_en[5] = 1'b1;
+    tick(2);
+
+    // raised in the deciding clock: refused
+    request(5, 20);
+    set_quota_next(5, 1);
+    answer(grant, desc);
+    if (grant) fail("request decided in the clock of the quota write used the new quota");
+    tick(8);
+    if (evt_count[5][DBD_EVT_QUOTA] != 1) fail("refusal not counted as 'quota'");
+
+    // lowered in the deciding clock: refused, so no page is taken above the quota in force
+    set_quota_next(5, 2);
+    tick(2);
+    request(5, 21);
+    answer(grant, desc);
+    if (!grant) fail("request within the quota refused");
+    request(5, 22);
+    set_quota_next(5, 1);
+    answer(grant, desc);
+    if (grant) fail("request decided in the clock of a quota lowering was granted above it");
+    tick(8);
+    if (evt_count[5][DBD_EVT_QUOTA] != 2) fail("refusal not counted as 'quota'");
+    if (pages_of(5) != 1) fail($sformatf("VNO 5 holds %0d pages, expected 1", pages_of(5)));
+  endtask
+
+  // RUN
+  string test_name;
+  string vectors;
+
+  initial begin
+    cfg_vno_en = '0;
+    cfg_vno_quota = {NV{7'd8}};
+    cfg_vno_quota[5*DBD_QUOTA_W+:DBD_QUOTA_W] = '0;
+    cfg_vno_quantum = {NV{20'd4096}};
+    cfg_vno_icap = {NV{6'd10}};
+    hdr_adm_valid = 0;
+    {hdr_adm_car, hdr_adm_vno, hdr_adm_slot, hdr_adm_modcod, hdr_adm_mc, hdr_adm_dir} = '0;
+    {hdr_adm_timing, hdr_adm_sfn, hdr_adm_sftime, hdr_adm_freq} = '0;
+    dmp_wr_req = 0;
+    dmp_wr_desc = 0;
+    dmp_wr_word = 0;
+    dmp_wr_data = '0;
+    dmp_end_valid = 0;
+    dmp_end_desc = 0;
+    dmp_end_code = 0;
+    dmp_end_esno = 0;
+    ldpc_rd_req = 0;
+    ldpc_rd_word = 0;
+    ldpc_wr_req = 0;
+    ldpc_wr_word = 0;
+    ldpc_wr_data = '0;
+    ldpc_dec_ready = 0;
+    ldpc_done_valid = 0;
+    ldpc_done_desc = 0;
+    ldpc_done_iters = 0;
+    ldpc_done_clocks = 0;
+    ldpc_done_synd_ok = 0;
+    ldpc_done_crc_ok = 0;
+    out_ring_avail = '0;
+    out_rec_ready = 1;
+    out_rel_valid = 0;
+    out_rel_desc = 0;
+    out_rel_err = 0;
+    out_rd_req = 0;
+    out_rd_page = 0;
+    out_rd_word = 0;
+
+    // the case is named by the seed, the last part of the run folder
+    test_name = "";
+    if ($value$plusargs("vectors=%s", vectors)) begin
+      for (int i = vectors.len() - 1; i >= 0; i--) begin
+        if (vectors[i] == "/") begin
+          test_name = vectors.substr(i + 1, vectors.len() - 1);
+          break;
+        end
+      end
+    end
+
+    rst_n = 0;
+    tick(3);
+    rst_n = 1;
+    tick(4);
+    case (test_name)
+      "enable_at_admission": t_enable_at_admission();
+      "quota_at_admission": t_quota_at_admission();
+      default: fail($sformatf("unknown case '%s'", test_name));
+    endcase
+    tick(10);
+    if (errors == 0) $display("PASS tb_meet_sch %s, %0d clocks", test_name, cycle);
+    else $display("FAIL tb_meet_sch %s, %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
