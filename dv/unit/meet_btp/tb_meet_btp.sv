@@ -1,0 +1,301 @@
+`timescale 1ns / 1ps
+
+module tb_meet_btp;
+
+  `include "dbd_defs.vh"
+
+  localparam int WATCHDOG = 20_000;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL [%0d] %s", cycle, msg);
+  endtask
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // DUT SIGNALS
+  logic ddc_sf_pulse;
+  logic [1:0] ddc_sfn;
+  logic [7:0] cfg_car_en;
+  logic [8*24-1:0] cfg_car_cps;
+  logic [8*24-1:0] cfg_car_dueofs;
+  logic [7:0] cfg_vno_en;
+  logic [13:0] cfg_addr;
+  logic [31:0] cfg_wdata;
+  logic cfg_write;
+  logic cfg_btp_valid;
+  logic btp_cfg_ready;
+  logic [31:0] btp_cfg_rdata;
+  logic btp_cfg_err;
+  logic btp_win_valid;
+  logic [2:0] btp_win_car;
+  logic [2:0] btp_win_vno;
+  logic [10:0] btp_win_slot;
+  logic [23:0] btp_win_start;
+  logic [15:0] btp_win_len;
+  logic [7:0] btp_win_mcmask;
+  logic [1:0] btp_win_sfn;
+  logic btp_ooo_valid;
+  logic [2:0] btp_ooo_vno;
+
+  dbd_btp dut (.*);
+
+  // WINDOWS SEEN
+  typedef struct {
+    int sfn;
+    int slot;
+    int start;
+    int mcmask;
+    int car;
+  } win_t;
+  win_t windows[$];
+
+  always @(posedge clk) begin
+    if (rst_n && btp_win_valid) begin
+      win_t w;
+      w.sfn = btp_win_sfn;
+      w.slot = btp_win_slot;
+      w.start = btp_win_start;
+      w.mcmask = btp_win_mcmask;
+      w.car = btp_win_car;
+      windows.push_back(w);
+    end
+  end
+
+  task automatic expect_window(input int index, input int sfn, input int slot, input int start,
+                               input int mcmask);
+    if (windows.size() <= index) begin
+      fail($sformatf("window %0d missing", index));
+      return;
+    end
+    if (windows[index].sfn != sfn || windows[index].slot != slot ||
+        windows[index].start != start || windows[index].mcmask != mcmask ||
+        windows[index].car != 2)
+      fail($sformatf("window %0d: sfn %0d slot %0d start %0d mask %02h car %0d, expected %0d %0d %0d %02h 2",
+                     index, windows[index].sfn, windows[index].slot, windows[index].start,
+                     windows[index].mcmask, windows[index].car, sfn, slot, start, mcmask));
+  endtask
+
+  // CONFIGURATION BUS
+  task automatic cfg_begin(input bit write, input logic [13:0] addr, input logic [31:0] data);
+    cfg_btp_valid = 1'b1;
+    cfg_write = write;
+    cfg_addr = addr;
+    cfg_wdata = data;
+  endtask
+
+  task automatic cfg_end(output bit err, output logic [31:0] rdata);
+    int guard = 0;
+    while (!btp_cfg_ready) begin
+      tick();
+      if (++guard > 3) begin
+        fail($sformatf("no answer to %04h within 3 clocks", cfg_addr));
+        break;
+      end
+    end
+    err = btp_cfg_err;
+    rdata = btp_cfg_rdata;
+    tick();
+    cfg_btp_valid = 1'b0;
+    tick();
+  endtask
+
+  task automatic cfg_wr(input logic [13:0] addr, input logic [31:0] data, input bit exp_err = 0);
+    bit err;
+    logic [31:0] r;
+    cfg_begin(1'b1, addr, data);
+    tick();
+    cfg_end(err, r);
+    if (err != exp_err) fail($sformatf("write %04h: error %0d, expected %0d", addr, err, exp_err));
+  endtask
+
+  task automatic cfg_check(input logic [13:0] addr, input logic [31:0] exp);
+    bit err;
+    logic [31:0] r;
+    cfg_begin(1'b0, addr, 32'd0);
+    tick();
+    cfg_end(err, r);
+    if (err || r !== exp) fail($sformatf("read %04h = %08h (error %0d), expected %08h", addr, r, err, exp));
+  endtask
+
+  localparam logic [13:0] REGS = 14'h1000;
+  localparam int BASE = 0;
+  localparam int CAP = 1;
+  localparam int CTRL = 2;
+  localparam int STATUS = 3;
+  localparam int COUNT0 = 4;
+  localparam int COUNT1 = 5;
+
+  function automatic logic [13:0] vreg(input int v, input int r);
+    return REGS + 14'(8 * v + r);
+  endfunction
+
+  function automatic logic [31:0] entry_low(input int start, input int len);
+    return {len[7:0], start[23:0]};
+  endfunction
+
+  function automatic logic [31:0] entry_high(input int len, input int mcmask);
+    return {13'd0, 3'd2, mcmask[7:0], len[15:8]};
+  endfunction
+
+  task automatic write_entry(input int e, input int start, input int mcmask);
+    cfg_wr(14'(2 * e), entry_low(start, 64));
+    cfg_wr(14'(2 * e + 1), entry_high(64, mcmask));
+  endtask
+
+  task automatic strobe(input int sfn);
+    ddc_sf_pulse = 1'b1;
+    ddc_sfn = sfn[1:0];
+    tick();
+    ddc_sf_pulse = 1'b0;
+  endtask
+
+  // VNO 1 owns entries 8 to 15, bank 0 from 8 and bank 1 from 12. Bank 1 is filled and
+  // swapped in, so the scan of superframe 1 reads bank 1 and bank 0 is the shadow.
+  task automatic plan_setup(input int count, input int starts[4], input int masks[4]);
+    cfg_wr(vreg(1, BASE), 32'd8);
+    cfg_wr(vreg(1, CAP), 32'd4);
+    for (int n = 0; n < count; n++) write_entry(12 + n, starts[n], masks[n]);
+    cfg_wr(vreg(1, COUNT1), count);
+    cfg_wr(vreg(1, CTRL), 32'd1);
+    cfg_vno_en[1] = 1'b1;
+    tick(2);
+  endtask
+
+  // CASES
+  task automatic t_plan_write_at_scan_read();
+    int starts[4] = '{100, 140, 180, 0};
+    int masks[4] = '{8'h01, 8'h02, 8'h04, 0};
+    int guard = 0;
+    bit err;
+    logic [31:0] r;
+    plan_setup(3, starts, masks);
+    strobe(1);
+    cfg_wr(14'(2 * 8), entry_low(300, 64));
+    while (!dut.load_req) begin
+      tick();
+      if (++guard > 200) begin
+        fail("the scan never reads the plan");
+        return;
+      end
+    end
+    cfg_begin(1'b1, 14'(2 * 8 + 1), entry_high(64, 8'h80));
+    #1;
+    if (!(dut.cfg_ram_write && dut.load_req && dut.load_vno == 3'd1))
+      fail("shadow entry write and scan read: the requests missed their clock");
+    tick();
+    cfg_end(err, r);
+    if (err) fail("shadow entry write refused");
+    tick(300);
+    if (windows.size() != 3) fail($sformatf("%0d windows, expected 3", windows.size()));
+    for (int n = 0; n < 3; n++) expect_window(n, 1, n, starts[n], masks[n]);
+    cfg_check(14'(2 * 8), entry_low(300, 64));
+    cfg_check(14'(2 * 8 + 1), entry_high(64, 8'h80));
+  endtask
+
+  task automatic t_swap_at_last_entry();
+    int starts[4] = '{50, 1_000_000, 0, 0};
+    int masks[4] = '{8'h01, 8'h02, 0, 0};
+    int guard = 0;
+    bit err;
+    logic [31:0] r;
+    plan_setup(2, starts, masks);
+    strobe(1);
+    write_entry(8, 60, 8'h10);
+    cfg_wr(vreg(1, COUNT0), 32'd1);
+    tick(100);
+    if (windows.size() != 1) fail($sformatf("%0d windows before the second strobe, expected 1", windows.size()));
+
+    // the head of superframe 1 is due at once after the next strobe
+    strobe(2);
+    while (!dut.u_scan.issue_any) begin
+      tick();
+      if (++guard > 20) begin
+        fail("last entry of superframe 1 not issued after the strobe");
+        return;
+      end
+    end
+    cfg_begin(1'b1, vreg(1, CTRL), 32'd1);
+    #1;
+    if (!(dut.cfg_reg_write && dut.u_scan.issue_pick == 3'd1 &&
+          dut.u_scan.scan_index[1] == 2))
+      fail("swap request and last old entry: the requests missed their clock");
+    tick();
+    cfg_end(err, r);
+    if (err) fail("swap request refused");
+    cfg_check(vreg(1, CTRL), 32'd1);
+    tick(100);
+    cfg_check(vreg(1, STATUS), 32'h7);
+    strobe(3);
+    tick(100);
+    cfg_check(vreg(1, STATUS), 32'h0);
+    if (windows.size() != 5) fail($sformatf("%0d windows, expected 5", windows.size()));
+    expect_window(0, 1, 0, 50, 8'h01);
+    expect_window(1, 1, 1, 1_000_000, 8'h02);
+    expect_window(2, 2, 0, 50, 8'h01);
+    expect_window(3, 2, 1, 1_000_000, 8'h02);
+    expect_window(4, 3, 0, 60, 8'h10);
+  endtask
+
+  // RUN
+  string test_name;
+  string vectors;
+
+  initial begin
+    ddc_sf_pulse = 0;
+    ddc_sfn = 0;
+    cfg_car_en = 8'h04;
+    cfg_car_cps = '0;
+    cfg_car_cps[2*24+:24] = 24'd1 << 14;
+    cfg_car_dueofs = '0;
+    cfg_vno_en = '0;
+    cfg_addr = 0;
+    cfg_wdata = 0;
+    cfg_write = 0;
+    cfg_btp_valid = 0;
+
+    // the case is named by the seed, the last part of the run folder
+    test_name = "";
+    if ($value$plusargs("vectors=%s", vectors)) begin
+      for (int i = vectors.len() - 1; i >= 0; i--) begin
+        if (vectors[i] == "/") begin
+          test_name = vectors.substr(i + 1, vectors.len() - 1);
+          break;
+        end
+      end
+    end
+
+    rst_n = 0;
+    tick(3);
+    rst_n = 1;
+    tick(4);
+    case (test_name)
+      "plan_write_at_scan_read": t_plan_write_at_scan_read();
+      "swap_at_last_entry": t_swap_at_last_entry();
+      default: fail($sformatf("unknown case '%s'", test_name));
+    endcase
+    tick(10);
+    if (errors == 0) $display("PASS tb_meet_btp %s, %0d clocks", test_name, cycle);
+    else $display("FAIL tb_meet_btp %s, %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
