@@ -1,0 +1,216 @@
+`timescale 1ns / 1ps
+
+module tb_meet_det;
+
+  `include "dbd_defs.vh"
+
+  localparam int WATCHDOG = 20_000;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL [%0d] %s", cycle, msg);
+  endtask
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // DUT SIGNALS
+  logic mf_valid;
+  logic [2:0] mf_car;
+  logic [15:0] mf_i, mf_q;
+  logic [31:0] mf_count;
+  logic mf_sf;
+  logic [1:0] mf_sfn;
+  logic btp_win_valid;
+  logic [2:0] btp_win_car, btp_win_vno;
+  logic [10:0] btp_win_slot;
+  logic [23:0] btp_win_start;
+  logic [15:0] btp_win_len;
+  logic [7:0] btp_win_mcmask;
+  logic [1:0] btp_win_sfn;
+  logic ddc_sf_pulse;
+  logic [1:0] ddc_sfn;
+  logic [47:0] ddc_sf_time;
+  logic [7:0] cfg_car_en;
+  logic [8*2-1:0] cfg_car_uwsel;
+  logic [8*7-1:0] cfg_car_l0;
+  logic [8*5-1:0] cfg_car_win;
+  logic [8*11-1:0] cfg_car_rbase;
+  logic [8*12-1:0] cfg_car_rsize;
+  logic [8*8-1:0] cfg_car_loop;
+  logic [15:0] cfg_det_eta;
+  logic lre_pre_cred;
+  logic lre_est_valid;
+  logic [2:0] lre_est_car;
+  logic [7:0] hdr_free;
+  logic hdr_res_valid;
+  logic [2:0] hdr_res_car;
+  logic hdr_res_pass;
+  logic [16:0] hdr_res_mc;
+  logic sch_adm_valid;
+  logic [2:0] sch_adm_car;
+  logic sch_adm_grant;
+  logic trk_cred_valid;
+  logic [2:0] trk_cred_car;
+  logic [13:0] cfg_addr;
+  logic [31:0] cfg_wdata;
+  logic cfg_write;
+  logic cfg_det_valid;
+  logic det_cfg_ready;
+  logic [31:0] det_cfg_rdata;
+  logic det_cfg_err;
+  logic det_sym_valid;
+  logic [2:0] det_sym_car;
+  logic [1:0] det_sym_kind;
+  logic det_sym_last;
+  logic [15:0] det_sym_i, det_sym_q;
+  logic [1:0] det_sym_tag;
+  logic det_bst_valid;
+  logic [2:0] det_bst_car, det_bst_vno;
+  logic [10:0] det_bst_slot;
+  logic [15:0] det_bst_len;
+  logic [7:0] det_bst_mcmask;
+  logic [6:0] det_bst_l0;
+  logic [31:0] det_bst_timing;
+  logic [1:0] det_bst_sfn;
+  logic [47:0] det_bst_sftime;
+  logic det_evt0_valid;
+  logic [2:0] det_evt0_vno;
+  logic [3:0] det_evt0_code;
+  logic det_evt1_valid;
+  logic [2:0] det_evt1_vno;
+  logic [3:0] det_evt1_code;
+
+  dbd_det dut (.*);
+
+  // EVENTS SEEN
+  int evt_count[8][16];
+  int bursts = 0;
+  int symbols = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && det_evt0_valid) evt_count[det_evt0_vno][det_evt0_code]++;
+    if (rst_n && det_evt1_valid) evt_count[det_evt1_vno][det_evt1_code]++;
+    if (rst_n && det_bst_valid) bursts++;
+    if (rst_n && det_sym_valid) symbols++;
+  end
+
+  task automatic window(input int car, input int vno, input int slot);
+    btp_win_valid = 1'b1;
+    btp_win_car = car[2:0];
+    btp_win_vno = vno[2:0];
+    btp_win_slot = slot[10:0];
+    btp_win_start = 24'd200;
+    btp_win_len = 16'd600;
+    btp_win_mcmask = 8'hFF;
+    btp_win_sfn = 2'd1;
+  endtask
+
+  // CASES
+  // A CAR_CTRL write whose access clock is the window's clock reaches the port in the next clock.
+  task automatic t_car_disable_at_window();
+    window(2, 6, 3);
+    #1;
+    if (!cfg_car_en[2]) fail("carrier not enabled in the window's clock");
+    tick();
+    btp_win_valid = 1'b0;
+    cfg_car_en[2] = 1'b0;
+    tick(400);
+    for (int code = 0; code < 16; code++) begin
+      int want;
+      want = (code == DBD_EVT_CAR_DISABLED) ? 1 : 0;
+      if (code == DBD_EVT_WINDOW && evt_count[6][code] <= 1) continue;
+      if (evt_count[6][code] != want)
+        fail($sformatf("VNO 6 event %0d counted %0d times, expected %0d", code, evt_count[6][code], want));
+    end
+    if (bursts != 0 || symbols != 0) fail("a window of a disabled carrier produced a burst");
+  endtask
+
+  // RUN
+  string test_name;
+  string vectors;
+
+  initial begin
+    mf_valid = 0;
+    mf_car = 0;
+    mf_i = 0;
+    mf_q = 0;
+    mf_count = 0;
+    mf_sf = 0;
+    mf_sfn = 0;
+    btp_win_valid = 0;
+    {btp_win_car, btp_win_vno, btp_win_slot, btp_win_start, btp_win_len} = '0;
+    {btp_win_mcmask, btp_win_sfn} = '0;
+    ddc_sf_pulse = 0;
+    ddc_sfn = 0;
+    ddc_sf_time = 0;
+    cfg_car_en = 8'h04;
+    cfg_car_uwsel = '0;
+    cfg_car_l0 = {8{7'd32}};
+    cfg_car_win = {8{5'd4}};
+    cfg_car_rbase = '0;
+    cfg_car_rbase[2*11+:11] = 11'd256;
+    cfg_car_rsize = {8{12'd256}};
+    cfg_car_loop = {8{8'h86}};
+    cfg_det_eta = 16'h2000;
+    lre_pre_cred = 0;
+    lre_est_valid = 0;
+    lre_est_car = 0;
+    hdr_free = 8'hFF;
+    hdr_res_valid = 0;
+    hdr_res_car = 0;
+    hdr_res_pass = 0;
+    hdr_res_mc = 0;
+    sch_adm_valid = 0;
+    sch_adm_car = 0;
+    sch_adm_grant = 0;
+    trk_cred_valid = 0;
+    trk_cred_car = 0;
+    cfg_addr = 0;
+    cfg_wdata = 0;
+    cfg_write = 0;
+    cfg_det_valid = 0;
+
+    // the case is named by the seed, the last part of the run folder
+    test_name = "";
+    if ($value$plusargs("vectors=%s", vectors)) begin
+      for (int i = vectors.len() - 1; i >= 0; i--) begin
+        if (vectors[i] == "/") begin
+          test_name = vectors.substr(i + 1, vectors.len() - 1);
+          break;
+        end
+      end
+    end
+
+    rst_n = 0;
+    tick(3);
+    rst_n = 1;
+    tick(4);
+    case (test_name)
+      "car_disable_at_window": t_car_disable_at_window();
+      default: fail($sformatf("unknown case '%s'", test_name));
+    endcase
+    tick(10);
+    if (errors == 0) $display("PASS tb_meet_det %s, %0d clocks", test_name, cycle);
+    else $display("FAIL tb_meet_det %s, %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
