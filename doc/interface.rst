@@ -391,6 +391,9 @@ RESTART clears HALTED once the VNO has no record left in the output unit. A reco
 Requests that meet
 ------------------
 
+A region 0 write takes effect at the end of the first clock of its access phase, and a read returns the register as it stands in that clock.
+A row below names a write "in the clock" of an event when the event falls in that first access clock. A table write meets an event in the clock in which the unit carries the write out.
+
 .. list-table::
    :header-rows: 1
 
@@ -408,6 +411,42 @@ Requests that meet
      - the codeword is flushed
    * - two windows in the same carrier queue slot
      - the later window is dropped as 'plan conflict'
+   * - statistics read in the clock in which its counter adds an event
+     - returns the count before the event, and the next read includes it (counters have no clear, only reset clears them)
+   * - several events on one counter in one clock
+     - all are counted
+   * - ``MF_OVF`` clear in the clock of an overflow of the same carrier
+     - the bit stays set and ``CAR_OVF_COUNT`` counts the overflow
+   * - ``VNO_STATUS`` clear in the clock hardware sets the same bit
+     - the bit stays set
+   * - ``VNO_IRQ_MASK`` write in the clock a status bit sets
+     - ``irq`` follows the new mask and status from the second clock after the write
+   * - ``RING_CONS`` write in the clock ``RING_PROD`` advances
+     - both take effect, and the free entries count both
+   * - ``RING_CONS`` write in the clock a ring entry is reserved for a dispatch
+     - both take effect, and the entry stays reserved
+   * - RESTART in the clock a record of the halted VNO is released
+     - HALTED clears once the VNO has no record left in the output unit
+   * - RESTART of a halted VNO in the clock of, or before, an error response to a later record in flight
+     - the restart is kept, and HALTED clears once that record is released as 'bus error'
+   * - RESTART in the clock of the error response that halts the ring
+     - no effect, because the ring was not yet halted, so HALTED stays set until the next RESTART
+   * - VNO disable in the clock a record is released
+     - the record is released as usual (``RING_PROD`` advances, 'record written'), and no new entry is reserved
+   * - VNO disable in the clock of an error response
+     - the ring halts as usual, and HALTED stays set through the disable and a later enable until RESTART
+   * - ``CTRL.AXI_STOP`` set in the clock a burst first asserts AWVALID
+     - that burst completes with all its beats. Bursts whose data the block already holds are still issued, no further record starts, and AXI_IDLE rises once they have their responses
+   * - VNO enable change in the clock of an admission decision for the VNO
+     - the decision uses the value before the write. A burst admitted as the VNO is disabled ends as 'flushed', and one refused as it is enabled ends as 'quota'
+   * - ``VNO_QUOTA`` write in the clock of an admission decision for the VNO
+     - the decision uses the smaller of the old and new quota, so no page is taken above the quota in force
+   * - shadow bank entry write in the clock the scan reads the VNO's region
+     - the write is carried out and the scan read follows one clock later, so windows carry the active entries unchanged
+   * - swap request in the clock the VNO issues the last entry of a superframe whose successor's strobe has been seen
+     - the successor keeps the bank chosen at its strobe, and the swap takes effect at the next strobe
+   * - carrier disable in the clock a window of the carrier reaches det
+     - the window is dropped once, as 'carrier disabled'
 
 .. include:: parts/regs_mf.rst
 
