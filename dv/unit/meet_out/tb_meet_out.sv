@@ -127,6 +127,9 @@ module tb_meet_out;
   wire release_ok = dut.u_track.rel_evt_ok;
   wire access_now = dut.u_regs.reg_access;
   wire aw_load_now = dut.u_axi.aw_load;
+  logic awvalid_last = 1'b0;
+
+  always @(posedge clk) awvalid_last <= m_axi_awvalid;
 
   // APB MASTER
   // A write takes effect at the end of the first clock of its access phase, called A below.
@@ -377,7 +380,7 @@ module tb_meet_out;
         mf_ovf = 8'h00;
       end
     join_none
-    meet(access_now, "MF_OVF clear at a pulse");
+    meet(access_now && mf_ovf[3], "MF_OVF clear at a pulse");
     begin
       logic [31:0] r;
       apb_finish(r);
@@ -471,7 +474,7 @@ module tb_meet_out;
         sch_resv_valid = 1'b0;
       end
     join_none
-    meet(access_now, "RING_CONS write at a reservation");
+    meet(access_now && sch_resv_valid, "RING_CONS write at a reservation");
     apb_finish(r);
     if (!out_ring_avail[1]) fail("ring full after one reservation and the consumer write");
     reserve(1);
@@ -607,7 +610,8 @@ module tb_meet_out;
     end
     apb_setup(1'b1, CTRL, 32'h1);
     apb_access();
-    meet(m_axi_awvalid && access_now && aw_total == 0, "AXI_STOP at the first AWVALID");
+    meet(m_axi_awvalid && !awvalid_last && access_now && aw_total == 0,
+         "AXI_STOP at the first AWVALID");
     apb_finish(r);
     aw_at_stop = aw_total;
     tick(2);
