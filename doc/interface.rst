@@ -441,6 +441,10 @@ A row below names a write "in the clock" of an event when the event falls in tha
      - the decision uses the value before the write. A burst admitted as the VNO is disabled ends as 'flushed', and one refused as it is enabled ends as 'quota'
    * - ``VNO_QUOTA`` write in the clock of an admission decision for the VNO
      - the decision uses the smaller of the old and new quota, so no page is taken above the quota in force
+   * - ``VNO_ICAP`` write in the clock a codeword of the VNO is chosen for dispatch
+     - the codeword is decoded with the cap before the write
+   * - VNO disable in the clock a codeword of the VNO is chosen for dispatch
+     - the codeword is decoded and then flushed, and its ring reservation is returned
    * - shadow bank entry write in the clock the scan reads the VNO's region
      - the write is carried out and the scan read follows one clock later, so windows carry the active entries unchanged
    * - swap request in the clock the VNO issues the last entry of a superframe whose successor's strobe has been seen

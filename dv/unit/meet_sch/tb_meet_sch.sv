@@ -134,8 +134,13 @@ module tb_meet_sch;
   // EVENTS SEEN
   int evt_count[NV][16];
 
+  int unresv_count[NV];
+  int records = 0;
+
   always @(posedge clk) begin
     if (rst_n && sch_evt_valid) evt_count[sch_evt_vno][sch_evt_code]++;
+    if (rst_n && sch_unresv_valid) unresv_count[sch_unresv_vno]++;
+    if (rst_n && sch_rec_valid && out_rec_ready) records++;
   end
 
   function automatic int pages_of(input int v);
@@ -262,6 +267,88 @@ module tb_meet_sch;
     if (pages_of(5) != 1) fail($sformatf("VNO 5 holds %0d pages, expected 1", pages_of(5)));
   endtask
 
+  // Admits one codeword of VNO v, ends its demapping and returns in the clock in which the
+  // scheduler chooses it for dispatch.
+  task automatic queue_and_pop(input int v, output logic [DBD_DESC_W-1:0] desc);
+    bit grant;
+    int guard = 0;
+    request(v, 30);
+    answer(grant, desc);
+    if (!grant) fail("request refused");
+    dmp_end_valid = 1'b1;
+    dmp_end_desc = desc;
+    dmp_end_code = DBD_END_DONE;
+    dmp_end_esno = '0;
+    tick();
+    dmp_end_valid = 1'b0;
+    while (!dut.u_drr.scan_pop) begin
+      tick();
+      if (++guard > 100) begin
+        fail("codeword never chosen for dispatch");
+        return;
+      end
+    end
+  endtask
+
+  // Takes the dispatch and returns the cap it carries.
+  task automatic take_dispatch(output int icap);
+    int guard = 0;
+    while (!sch_dec_valid) begin
+      tick();
+      if (++guard > 20) begin
+        fail("no dispatch");
+        return;
+      end
+    end
+    icap = sch_dec_icap;
+    ldpc_dec_ready = 1'b1;
+    tick();
+    ldpc_dec_ready = 1'b0;
+  endtask
+
+  task automatic finish_decode(input logic [DBD_DESC_W-1:0] desc);
+    tick(4);
+    ldpc_done_valid = 1'b1;
+    ldpc_done_desc = desc;
+    ldpc_done_iters = 6'd3;
+    ldpc_done_clocks = 20'd300;
+    ldpc_done_synd_ok = 1'b1;
+    ldpc_done_crc_ok = 1'b1;
+    tick();
+    ldpc_done_valid = 1'b0;
+    tick(20);
+  endtask
+
+  task automatic t_icap_at_dispatch();
+    logic [DBD_DESC_W-1:0] desc;
+    int icap;
+    cfg_vno_en[2] = 1'b1;
+    out_ring_avail = '1;
+    tick(2);
+    queue_and_pop(2, desc);
+    tick();
+    cfg_vno_icap[2*DBD_ITER_W+:DBD_ITER_W] = 6'd20;
+    take_dispatch(icap);
+    if (icap != 10) fail($sformatf("dispatch carries cap %0d, expected the cap before the write, 10", icap));
+  endtask
+
+  task automatic t_disable_at_dispatch();
+    logic [DBD_DESC_W-1:0] desc;
+    int icap;
+    cfg_vno_en[2] = 1'b1;
+    out_ring_avail = '1;
+    tick(2);
+    queue_and_pop(2, desc);
+    if (!dut.u_drr.round_eligible) fail("VNO not eligible in the clock it is chosen");
+    set_enable_next(2, 1'b0);
+    take_dispatch(icap);
+    finish_decode(desc);
+    if (evt_count[2][DBD_EVT_FLUSHED] != 1) fail("codeword dispatched as its VNO was disabled not flushed");
+    if (unresv_count[2] != 1) fail("its ring reservation not returned");
+    if (records != 0) fail("a record was requested for it");
+    if (pages_of(2) != 0) fail($sformatf("VNO 2 holds %0d pages after the flush", pages_of(2)));
+  endtask
+
   // RUN
   string test_name;
   string vectors;
@@ -322,6 +409,8 @@ module tb_meet_sch;
     case (test_name)
       "enable_at_admission": t_enable_at_admission();
       "quota_at_admission": t_quota_at_admission();
+      "icap_at_dispatch": t_icap_at_dispatch();
+      "disable_at_dispatch": t_disable_at_dispatch();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     tick(10);
