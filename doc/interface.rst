@@ -435,6 +435,8 @@ A row below names a write "in the clock" of an event when the event falls in tha
      - the record is released as usual (``RING_PROD`` advances, 'record written'), and no new entry is reserved
    * - VNO disable in the clock of an error response
      - the ring halts as usual, and HALTED stays set through the disable and a later enable until RESTART
+   * - record of a halted VNO reaching the output unit in the clock HALTED clears
+     - the record is written
    * - ``CTRL.AXI_STOP`` set in the clock a burst first asserts AWVALID
      - that burst completes with all its beats. Bursts whose data the block already holds are still issued, no further record starts, and AXI_IDLE rises once they have their responses
    * - VNO enable change in the clock of an admission decision for the VNO
@@ -449,8 +451,12 @@ A row below names a write "in the clock" of an event when the event falls in tha
      - the write is carried out and the scan read follows one clock later, so windows carry the active entries unchanged
    * - swap request in the clock the VNO issues the last entry of a superframe whose successor's strobe has been seen
      - the successor keeps the bank chosen at its strobe, and the swap takes effect at the next strobe
+   * - shadow bank entry write in the clock of the strobe that makes the bank active
+     - the write is carried out, and the new superframe uses the written entry
    * - carrier disable in the clock a window of the carrier reaches det
      - the window is dropped once, as 'carrier disabled'
+   * - carrier enable in the clock a window of the carrier reaches det
+     - the window is dropped as 'carrier disabled'
 
 .. include:: parts/regs_mf.rst
 

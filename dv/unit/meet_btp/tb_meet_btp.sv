@@ -255,6 +255,35 @@ module tb_meet_btp;
     expect_window(4, 3, 0, 60, 8'h10);
   endtask
 
+  task automatic t_write_at_swap_strobe();
+    int starts[4] = '{50, 0, 0, 0};
+    int masks[4] = '{8'h01, 0, 0, 0};
+    bit err;
+    logic [31:0] r;
+    plan_setup(1, starts, masks);
+    strobe(1);
+    write_entry(8, 70, 8'h20);
+    cfg_wr(14'(2 * 8), entry_low(90, 64));
+    cfg_wr(vreg(1, COUNT0), 32'd1);
+    cfg_wr(vreg(1, CTRL), 32'd1);
+    tick(100);
+
+    // bank 0 is the shadow until the end of this clock and the active bank after it
+    ddc_sf_pulse = 1'b1;
+    ddc_sfn = 2'd2;
+    cfg_begin(1'b1, 14'(2 * 8 + 1), entry_high(64, 8'h40));
+    #1;
+    if (!(dut.cfg_ram_write && dut.u_scan.swap_req[1])) fail("entry write and swap strobe: the requests missed their clock");
+    tick();
+    ddc_sf_pulse = 1'b0;
+    cfg_end(err, r);
+    if (err) fail("shadow entry write in the strobe clock refused");
+    tick(200);
+    if (windows.size() != 2) fail($sformatf("%0d windows, expected 2", windows.size()));
+    expect_window(0, 1, 0, 50, 8'h01);
+    expect_window(1, 2, 0, 90, 8'h40);
+  endtask
+
   // RUN
   string test_name;
   string vectors;
@@ -290,6 +319,7 @@ module tb_meet_btp;
     case (test_name)
       "plan_write_at_scan_read": t_plan_write_at_scan_read();
       "swap_at_last_entry": t_swap_at_last_entry();
+      "write_at_swap_strobe": t_write_at_swap_strobe();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     tick(10);

@@ -143,6 +143,25 @@ module tb_meet_det;
     if (bursts != 0 || symbols != 0) fail("a window of a disabled carrier produced a burst");
   endtask
 
+  task automatic t_car_enable_at_window();
+    cfg_car_en[2] = 1'b0;
+    tick(4);
+    window(2, 6, 3);
+    #1;
+    if (cfg_car_en[2]) fail("carrier enabled in the window's clock");
+    tick();
+    btp_win_valid = 1'b0;
+    cfg_car_en[2] = 1'b1;
+    tick(400);
+    for (int code = 0; code < 16; code++) begin
+      int want;
+      want = (code == DBD_EVT_CAR_DISABLED) ? 1 : 0;
+      if (evt_count[6][code] != want)
+        fail($sformatf("VNO 6 event %0d counted %0d times, expected %0d", code, evt_count[6][code], want));
+    end
+    if (bursts != 0 || symbols != 0) fail("a window that arrived before the enable produced a burst");
+  endtask
+
   // RUN
   string test_name;
   string vectors;
@@ -205,6 +224,7 @@ module tb_meet_det;
     tick(4);
     case (test_name)
       "car_disable_at_window": t_car_disable_at_window();
+      "car_enable_at_window": t_car_enable_at_window();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     tick(10);

@@ -628,6 +628,36 @@ module tb_meet_out;
     if (aw_seen[2] != 1) fail("record held by AXI_STOP not sent after the clear");
   endtask
 
+  task automatic t_record_at_unhalt();
+    int guard = 0;
+    ring_setup(3, 2);
+    reserve(3);
+    reserve(3);
+    send_record(3);
+    wait_bursts(3, 1);
+    respond(3, 2'b10);
+    tick(8);
+    wr(vreg(3, VNO_CTRL), 32'h3);
+
+    // the record arrives in the clock in which HALTED clears
+    while (!(dut.u_track.ring_halted[3] && dut.u_track.restart_pend[3] &&
+             dut.u_track.s_valid[3] == 2'b00 && !dut.queue_nonempty[3])) begin
+      tick();
+      if (++guard > 50) begin
+        fail("HALTED never clears");
+        return;
+      end
+    end
+    send_record(3);
+    if (dut.u_track.ring_halted[3]) fail("HALTED did not clear in the record's clock");
+    auto_okay = 1'b1;
+    wait_bursts(3, 2);
+    tick(10);
+    rd_check(vreg(3, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
+    rd_check(creg(3, DBD_EVT_RECORD), 32'hFFFF_FFFF, 32'd1, "records written");
+    rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd1, "bus error drops");
+  endtask
+
   // RUN
   string test_name;
   string vectors;
@@ -692,6 +722,7 @@ module tb_meet_out;
       "disable_at_release": t_disable_at_release();
       "disable_at_bus_error": t_disable_at_bus_error();
       "stop_at_burst_start": t_stop_at_burst_start();
+      "record_at_unhalt": t_record_at_unhalt();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     tick(10);
