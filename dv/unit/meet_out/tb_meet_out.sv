@@ -132,7 +132,7 @@ module tb_meet_out;
   always @(posedge clk) awvalid_last <= m_axi_awvalid;
 
   // APB MASTER
-  // A write takes effect at the end of the first clock of its access phase, called A below.
+  // A write takes effect at the end of the first clock of its access phase.
   task automatic apb_setup(input bit write, input logic [19:0] addr, input logic [31:0] data);
     psel = 1'b1;
     penable = 1'b0;
@@ -206,7 +206,6 @@ module tb_meet_out;
   localparam int RING_CFG = 8'h1C;
   localparam int RING_PROD = 8'h20;
   localparam int RING_CONS = 8'h24;
-  localparam int HALTED = 8;
 
   // EVENTS AND RECORDS
   task automatic reserve(input int v);
