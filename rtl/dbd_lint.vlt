@@ -69,3 +69,59 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp_demap.v" -match "*'proj_sum'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp_demap.v" -match "*'diff'*"
 // The rounding bits below the LLR step are dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp_demap.v" -match "*'rounded'*"
+
+// DDC
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ddc/dbd_ddc_hb.v" -match "*'round_i'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ddc/dbd_ddc_hb.v" -match "*'round_q'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ddc/dbd_ddc_hb.v" -match "*'out_round_i'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ddc/dbd_ddc_hb.v" -match "*'out_round_q'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ddc/dbd_ddc_mixer.v" -match "*'round_i'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ddc/dbd_ddc_mixer.v" -match "*'round_q'*"
+
+// MF
+// d1 and d3 need 17 and 19 bits and are formed at the width of d2.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_farrow.v" -match "*'d1_next'*"
+// d1 and d3 need 17 and 19 bits and are formed at the width of d2.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_farrow.v" -match "*'d3_next'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_farrow.v" -match "*'round3'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_farrow.v" -match "*'round2'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_farrow.v" -match "*'round1'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_farrow.v" -match "*'twice_y'*"
+// Only the entry bits of a write are stored.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_calendar.v" -match "*'cfg_wdata'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_rrc.v" -match "*'round_i'*"
+// The fraction bits below the result are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_rrc.v" -match "*'round_q'*"
+
+// LRE
+// Rounding bits below the result are dropped after the add.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_engine.v" -match "*'freq_rounded'*"
+// Rounding bits below the result are dropped after the add.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_engine.v" -match "*'phase_rounded'*"
+// The normalized value has at most 22 significant bits, so the top bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_cordic.v" -match "*'norm_x'*"
+// The normalized value has at most 22 significant bits, so the top bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_cordic.v" -match "*'norm_y'*"
+
+// LDPC
+// The widest field of the region ends at bit 22.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc_cfg.v" -match "*'cfg_wdata'*"
+// Only the code field of the MODCOD copy is used here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc_cfg.v" -match "*'hdr_adm_mc'*"
+// Only the code field of the MODCOD copy is used here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc_cfg.v" -match "*'hdr_code_pend'*"
+// The old message's parity is not needed, because the edge sign RAM holds each old sign.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc_lane.v" -match "*'lane_old_msg'*"
+// Observed by the bound checker and the testbench.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc.v" -match "*'raw_stall'*"

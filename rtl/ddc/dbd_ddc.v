@@ -20,11 +20,8 @@ module dbd_ddc (
     output reg  [ 47:0] ddc_sf_time
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_ddc_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // STROBE COUNTER
   wire                 strobe = adc_valid && tmr_sf_strobe;

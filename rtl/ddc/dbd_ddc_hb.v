@@ -16,11 +16,8 @@ module dbd_ddc_hb (
     output reg  [ 1:0] out_sfn
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_ddc_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROUND_W = DDC_ACC_W - DDC_HB_SHIFT;
   localparam OUT_W = DDC_DATA_W - DDC_OUT_SHIFT;
@@ -128,11 +125,8 @@ module dbd_ddc_hb (
   reg signed [DDC_ACC_W-1:0] x5_acc_q;
 
   // ROUND AND SATURATE THE ENGINE RESULT
-  // The fraction bits below the result are dropped by the rounding.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [DDC_ACC_W-1:0] round_i = x5_acc_i + (1 <<< (DDC_HB_SHIFT - 1));
   wire signed [DDC_ACC_W-1:0] round_q = x5_acc_q + (1 <<< (DDC_HB_SHIFT - 1));
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [ROUND_W-1:0] wide_i = $signed(round_i[DDC_ACC_W-1:DDC_HB_SHIFT]);
   wire signed [ROUND_W-1:0] wide_q = $signed(round_q[DDC_ACC_W-1:DDC_HB_SHIFT]);
   wire signed [DDC_DATA_W-1:0] result_i = (wide_i > WIDE_MAX) ? DATA_MAX : (wide_i < WIDE_MIN) ? DATA_MIN : $signed(
@@ -601,10 +595,8 @@ module dbd_ddc_hb (
   end
 
   // OUTPUT, GAIN 1/2
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [DDC_DATA_W:0] out_round_i = $signed({result_i[DDC_DATA_W-1], result_i}) + OUT_HALF;
   wire signed [DDC_DATA_W:0] out_round_q = $signed({result_q[DDC_DATA_W-1], result_q}) + OUT_HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [OUT_W:0] out_wide_i = $signed(out_round_i[DDC_DATA_W:DDC_OUT_SHIFT]);
   wire signed [OUT_W:0] out_wide_q = $signed(out_round_q[DDC_DATA_W:DDC_OUT_SHIFT]);
   wire signed [DBD_SAMP_W-1:0] out_sat_i = (out_wide_i > OUT_MAX) ? SAMP_MAX : (out_wide_i < OUT_MIN) ? SAMP_MIN : $signed(

@@ -16,11 +16,8 @@ module dbd_ddc_mixer (
     output wire [ 1:0] mix_sfn
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_ddc_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam QUAD_LSB = DDC_LUT_W - 2;
   localparam ROM_LAST = (1 << DDC_ROM_AW) - 1;
@@ -269,11 +266,8 @@ module dbd_ddc_mixer (
   // The sums cannot leave 33 bits and the rounded result always fits 20 bits.
   wire signed [DDC_PROD_W:0] sum_i = prod_ic + prod_qs;
   wire signed [DDC_PROD_W:0] sum_q = prod_qc - prod_is;
-  // The fraction bits below the result are dropped by the rounding.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [DDC_PROD_W:0] round_i = sum_i + (1 <<< (DDC_MIX_SHIFT - 1));
   wire signed [DDC_PROD_W:0] round_q = sum_q + (1 <<< (DDC_MIX_SHIFT - 1));
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign mix_valid = d_valid;
   assign mix_mark = d_mark;

@@ -38,11 +38,8 @@ module dbd_ldpc (
     ldpc_done_crc_ok
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_ldpc_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -241,10 +238,7 @@ module dbd_ldpc (
   wire [LDPC_CTRL_COPIES*LDPC_POS_W-1:0] rp1_pos;
   wire wr_valid;
   wire [LDPC_COL_W-1:0] wr_col;
-  // Observed by the bound checker and the testbench.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire raw_stall;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire dec_clear = dec_start | dec_stop;
 
   dbd_ldpc_issue u_issue (

@@ -22,19 +22,13 @@ module dbd_ldpc_cfg (
     fe_rdata
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_ldpc_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
   input wire [DBD_CFG_AW-1:0] cfg_addr;
-  // The widest field of the region ends at bit 22.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [31:0] cfg_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire cfg_write;
   input wire cfg_ldpc_valid;
   output reg ldpc_cfg_ready;
@@ -43,11 +37,8 @@ module dbd_ldpc_cfg (
   output wire [DBD_NCODE*DBD_DIR_W-1:0] ldpc_dir;
   input wire hdr_adm_valid;
   input wire sch_adm_ready;
-  // Only the code field of the MODCOD copy is used here.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [DBD_MC_W-1:0] hdr_adm_mc;
   input wire [DBD_NCODE-1:0] hdr_code_pend;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire sch_code_rel_valid;
   input wire [DBD_CODE_W-1:0] sch_code_rel_id;
   // decoder port

@@ -19,11 +19,8 @@ module dbd_ldpc_lane (
     lane_wr_post
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_ldpc_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -33,10 +30,7 @@ module dbd_ldpc_lane (
   input wire [LDPC_POS_W-1:0] lane_pos;
   input wire [LDPC_POST_W-1:0] lane_post;
   input wire lane_old_sign;
-  // The old message's parity is not needed, because the edge sign RAM holds each old sign.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LDPC_CHK_LANE_W-1:0] lane_old_msg;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [LDPC_Q_W-1:0] lane_q;
   output wire [LDPC_CHK_LANE_W-1:0] lane_new_msg;
   input wire [LDPC_Q_W-1:0] lane_rp_q;

@@ -9,10 +9,7 @@ module dbd_lre_cordic (
     angle
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_lre_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -68,11 +65,8 @@ module dbd_lre_cordic (
   wire signed [LRE_CORDIC_IN_W+LRE_CORDIC_NB-1:0] wide_y = $signed(
       {{LRE_CORDIC_NB{hold_y[LRE_CORDIC_IN_W-1]}}, hold_y}
   );
-  // The normalized value has at most 22 significant bits, so the top bits are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [LRE_CORDIC_IN_W+LRE_CORDIC_NB-1:0] norm_x = shift[SHIFT_W-1] ? (wide_x <<< (-shift)) : (wide_x >>> shift);
   wire signed [LRE_CORDIC_IN_W+LRE_CORDIC_NB-1:0] norm_y = shift[SHIFT_W-1] ? (wide_y <<< (-shift)) : (wide_y >>> shift);
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [LRE_CORDIC_W-1:0] start_x = $signed(norm_x[LRE_CORDIC_W-1:0]);
   wire signed [LRE_CORDIC_W-1:0] start_y = $signed(norm_y[LRE_CORDIC_W-1:0]);
 

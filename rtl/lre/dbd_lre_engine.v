@@ -17,11 +17,8 @@ module dbd_lre_engine (
     done_phase
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_lre_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -552,13 +549,10 @@ module dbd_lre_engine (
       .product(freq_product)
   );
 
-  // Rounding bits below the result are dropped after the add.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [FPROD_W-1:0] freq_rounded = $signed(
       {{(FPROD_W - FMULT_W) {freq_product[FMULT_W-1]}}, freq_product}
   ) + FREQ_ROUND;
   wire [LRE_ANGLE_W-1:0] phase_rounded = $unsigned(cordic_angle) - PHASE_OFFSET + PHASE_ROUND;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire corr_drained = !(c1_valid || c2_valid || c3_valid || c4_valid || c5_valid || c6_valid
       || weigh_active || w1_valid || w2_valid || w3_valid || w4_valid);

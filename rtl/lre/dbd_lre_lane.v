@@ -16,10 +16,7 @@ module dbd_lre_lane (
     sum_im
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_lre_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input signed [LRE_WQ_W-1:0] a_re;

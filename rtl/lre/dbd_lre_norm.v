@@ -6,10 +6,7 @@ module dbd_lre_norm (
     wq_im
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_lre_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire [LRE_BUF_W-1:0] word;
   input wire [LRE_EXP_W-1:0] exponent;

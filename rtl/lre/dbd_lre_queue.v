@@ -10,10 +10,7 @@ module dbd_lre_queue (
     level
 );
 
-  // Shared constant files hold more than one module uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_lre_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DATA_W = 40;
 

@@ -27,11 +27,8 @@ module dbd_mf (
     output wire [  7:0] mf_ovf
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_mf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENTRY_W = 2 * DBD_SAMP_W + 1 + DBD_SFN_W;  // {sfn, sf, q, i}
   localparam SF_BIT = 2 * DBD_SAMP_W;

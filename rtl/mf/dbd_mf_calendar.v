@@ -3,10 +3,7 @@ module dbd_mf_calendar (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [13:0] cfg_addr,
-    // Only the entry bits of a write are stored.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [31:0] cfg_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        cfg_write,
     input  wire        cfg_mf_valid,
     output reg         mf_cfg_ready,
@@ -16,11 +13,8 @@ module dbd_mf_calendar (
     output reg  [17:0] slot_car
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_mf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg [ MF_CAL_W-1:0] entry  [0:MF_CAL_DEPTH-1];
   reg [MF_CAL_AW-1:0] slot_q;

@@ -9,11 +9,8 @@ module dbd_mf_farrow (
     output reg  [15:0] y
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_mf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam MU_S_W = MF_MU_W + 1;  // mu as a signed operand
   localparam P3_W = MF_D3_W + MU_S_W;
@@ -31,11 +28,8 @@ module dbd_mf_farrow (
   wire signed [MF_D2_W-1:0] ex_0 = $signed({{(MF_D2_W - DBD_SAMP_W) {x_0[DBD_SAMP_W-1]}}, x_0});
   wire signed [MF_D2_W-1:0] ex_1 = $signed({{(MF_D2_W - DBD_SAMP_W) {x_1[DBD_SAMP_W-1]}}, x_1});
   wire signed [MF_D2_W-1:0] ex_2 = $signed({{(MF_D2_W - DBD_SAMP_W) {x_2[DBD_SAMP_W-1]}}, x_2});
-  // d1 and d3 need 17 and 19 bits and are formed at the width of d2.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MF_D2_W-1:0] d1_next = ex_1 - ex_m1;
   wire signed [MF_D2_W-1:0] d3_next = ex_2 - ex_m1 + (ex_0 - ex_1) + ((ex_0 - ex_1) <<< 1);
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [MF_D2_W-1:0] d2_next = (ex_m1 <<< 1) - (ex_0 <<< 2) - ex_0 + (ex_1 <<< 2) - ex_2;
 
   reg signed [MF_D1_W-1:0] d1_q[2:7];
@@ -78,10 +72,7 @@ module dbd_mf_farrow (
       .product(prod3)
   );
 
-  // The fraction bits below the result are dropped by the rounding.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [P3_W-1:0] round3 = prod3 + (1 <<< (MF_FAR_SHIFT - 1));
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [MF_HORNER_W-1:0] a_next = d2_q[4] + $signed(round3[P3_W-1:MF_FAR_SHIFT]);
   reg signed [MF_HORNER_W-1:0] a_q;
 
@@ -102,9 +93,7 @@ module dbd_mf_farrow (
       .product(prod2)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PH_W-1:0] round2 = prod2 + (1 <<< (MF_FAR_SHIFT - 1));
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [MF_HORNER_W-1:0] b_next = $signed(
       {{(MF_HORNER_W - MF_D1_W) {d1_q[7][MF_D1_W-1]}}, d1_q[7]}
   ) + $signed(
@@ -129,14 +118,12 @@ module dbd_mf_farrow (
       .product(prod1)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PH_W-1:0] round1 = prod1 + (1 <<< (MF_FAR_SHIFT - 1));
   wire signed [Y2_W-1:0] twice_y = $signed(
       {{(Y2_W - DBD_SAMP_W - 1) {x0_q[10][DBD_SAMP_W-1]}}, x0_q[10], 1'b1}
   ) + $signed(
       round1[MF_FAR_SHIFT+Y2_W-1:MF_FAR_SHIFT]
   );
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [Y2_W-1:0] half_y = twice_y >>> 1;
 
   always @(posedge clk) begin

@@ -12,11 +12,8 @@ module dbd_mf_fifo (
     output reg         overflow
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_mf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DATA_W = 35;  // {sfn, sf, q, i}
   localparam SF_BIT = 2 * DBD_SAMP_W;

@@ -12,11 +12,8 @@ module dbd_mf_rrc (
     output reg  [15:0] out_q
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_mf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES = MF_RRC_STORE;
   localparam LANE_W = 2 * DBD_SAMP_W;  // {q, i}
@@ -250,11 +247,8 @@ module dbd_mf_rrc (
   end
 
   // ROUND AND SATURATE
-  // The fraction bits below the result are dropped by the rounding.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MF_RRC_ACC_W-1:0] round_i = acc_i + (1 <<< (MF_RRC_SHIFT - 1));
   wire signed [MF_RRC_ACC_W-1:0] round_q = acc_q + (1 <<< (MF_RRC_SHIFT - 1));
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] wide_i = $signed(
       round_i[MF_RRC_ACC_W-1:MF_RRC_SHIFT]
   );
