@@ -1,3 +1,6 @@
+dv/common/dbd_adc_bfm.sv
+dv/common/dbd_timer_bfm.sv
+dv/common/dbd_apb_bfm.sv
 dv/top/dbd_axi_mem.sv
 dv/top/dbd_bus_monitor.sv
 dv/checkers/dbd_top_sva.sv

@@ -112,14 +112,48 @@ module tb_top;
       .bready (m_axi_bready)
   );
 
+  // ADC, TIMING SOURCE AND APB MANAGER
+  logic sample_tick;
+  logic sample_mark;
+
+  dbd_adc_bfm adc (
+      .clk        (clk),
+      .adc_valid  (adc_valid),
+      .adc_i      (adc_i),
+      .adc_q      (adc_q),
+      .sample_tick(sample_tick),
+      .sample_mark(sample_mark)
+  );
+
+  dbd_timer_bfm timer (
+      .clk        (clk),
+      .sample_tick(sample_tick),
+      .sample_mark(sample_mark),
+      .timestamp  (tmr_timestamp),
+      .sf_strobe  (tmr_sf_strobe)
+  );
+
+  dbd_apb_bfm apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
   // BOOKKEEPING
   string       vectors;
   int unsigned errors = 0;
   int unsigned checks = 0;
   longint unsigned clock_count = 0;
   longint unsigned watchdog_limit = 0;
-  bit          adc_done = 0;
-  longint unsigned adc_line = 0;  // index of the adc.txt line on the ports
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -153,49 +187,6 @@ module tb_top;
     return lines;
   endfunction
 
-  // APB MASTER
-  task automatic apb_access(input bit write, input logic [19:0] addr, input logic [31:0] data,
-                            output logic [31:0] rdata, output logic err);
-    int unsigned wait_clocks;
-    @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= data;
-    pstrb   <= 4'hf;
-    @(posedge clk);
-    penable <= 1'b1;
-    wait_clocks = 0;
-    do begin
-      @(posedge clk);
-      wait_clocks++;
-      if (wait_clocks > 200) begin
-        fail($sformatf("APB access to %h never completed", addr));
-        break;
-      end
-    end while (!pready);
-    rdata = prdata;
-    err   = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-  endtask
-
-  task automatic apb_write(input logic [19:0] addr, input logic [31:0] data, input bit expect_err);
-    logic [31:0] rdata;
-    logic err;
-    apb_access(1'b1, addr, data, rdata, err);
-    checks++;
-    if (err !== expect_err) fail($sformatf("APB write %h: PSLVERR %b, expected %b", addr, err, expect_err));
-    if (err === 1'b0) follow_ring(addr, data);
-  endtask
-
-  task automatic apb_read(input logic [19:0] addr, output logic [31:0] data);
-    logic err;
-    apb_access(1'b0, addr, 32'h0, data, err);
-    if (err !== 1'b0) fail($sformatf("APB read %h: PSLVERR", addr));
-  endtask
-
   // The memory takes each VNO's ring from the registers as written, so a write to a ring that
   // software has moved away from fails.
   function automatic void follow_ring(input logic [19:0] addr, input logic [31:0] data);
@@ -209,38 +200,10 @@ module tb_top;
     endcase
   endfunction
 
-  // ADC AND TIMING SOURCE
-  task automatic run_adc();
-    int fd;
-    int v, s;
-    int i, q;
-    fd = $fopen({vectors, "/adc.txt"}, "r");
-    if (fd == 0) begin
-      fail("no adc.txt");
-      adc_done = 1;
-      return;
-    end
-    while (!$feof(fd)) begin
-      if ($fscanf(fd, "%h %h %h %h\n", v, i, q, s) != 4) break;
-      @(posedge clk);
-      adc_valid     <= v[0];
-      adc_i         <= i[15:0];
-      adc_q         <= q[15:0];
-      tmr_sf_strobe <= s[0];
-      tmr_timestamp <= adc_line[47:0];
-      adc_line = adc_line + 1;
-    end
-    $fclose(fd);
-    @(posedge clk);
-    adc_valid     <= 1'b0;
-    tmr_sf_strobe <= 1'b0;
-    adc_done = 1;
-  endtask
-
   // The access starts in the clock after reset is released, the first one in which it may.
   task automatic read_id();
     logic [31:0] id;
-    apb_read(20'h00000, id);
+    apb.read(20'h00000, id);
     checks++;
     if (id !== 32'h4442_4d01) fail($sformatf("ID register %h", id));
   endtask
@@ -251,6 +214,7 @@ module tb_top;
     string op;
     int unsigned a, d, m;
     logic [31:0] rdata;
+    logic error;
     fd = $fopen({vectors, "/apb.txt"}, "r");
     if (fd == 0) begin
       fail("no apb.txt");
@@ -258,23 +222,20 @@ module tb_top;
     end
     while ($fscanf(fd, "%s", op) == 1) begin
       case (op)
-        "W": begin
+        "W", "WE": begin
           void'($fscanf(fd, "%h %h", a, d));
-          apb_write(a[19:0], d, 1'b0);
-        end
-        "WE": begin
-          void'($fscanf(fd, "%h %h", a, d));
-          apb_write(a[19:0], d, 1'b1);
+          apb.write(a[19:0], d, op == "WE", error);
+          if (error === 1'b0) follow_ring(a[19:0], d);
         end
         "R": begin
           void'($fscanf(fd, "%h %h %h", a, d, m));
-          apb_read(a[19:0], rdata);
+          apb.read(a[19:0], rdata);
           checks++;
           if ((rdata & m) !== (d & m)) fail($sformatf("APB read %h = %h, expected %h under %h", a, rdata, d, m));
         end
         "T": begin
           void'($fscanf(fd, "%h", a));
-          while (adc_line < a && !adc_done) @(posedge clk);
+          while (adc.line < a && !adc.done) @(posedge clk);
         end
         "RST": begin
           void'($fscanf(fd, "%h", a));
@@ -470,7 +431,7 @@ module tb_top;
       return;
     end
     while ($fscanf(fd, "%h %h %h", v, k, value) == 3) begin
-      apb_read(20'h00800 + v * 20'h40 + k * 4, rdata);
+      apb.read(20'h00800 + v * 20'h40 + k * 4, rdata);
       checks++;
       if (rdata !== value) fail($sformatf("VNO %0d counter %0d = %0d, expected %0d", v, k, rdata, value));
     end
@@ -485,9 +446,9 @@ module tb_top;
     do begin
       done = 1;
       for (int v = 0; v < NVNO; v++) begin
-        apb_read(20'h00420 + v * 20'h40, rdata);
+        apb.read(20'h00420 + v * 20'h40, rdata);
         if (!unchecked[v] && rdata[15:0] != expected_count[v][15:0]) done = 0;
-        apb_read(20'h00404 + v * 20'h40, rdata);
+        apb.read(20'h00404 + v * 20'h40, rdata);
         if (!rdata[9]) done = 0;
       end
       if (!done) repeat (64) @(posedge clk);
@@ -495,7 +456,7 @@ module tb_top;
     drained = done;
     if (!done) begin
       for (int v = 0; v < NVNO; v++) begin
-        apb_read(20'h00420 + v * 20'h40, rdata);
+        apb.read(20'h00420 + v * 20'h40, rdata);
         if (!unchecked[v] && rdata[15:0] != expected_count[v][15:0])
           fail($sformatf("VNO %0d producer index %0d, expected %0d records", v, rdata[15:0], expected_count[v]));
       end
@@ -513,7 +474,7 @@ module tb_top;
       int unsigned refused;
       issued  = dut.top_checker.windows_issued[v];
       refused = dut.top_checker.windows_refused[v];
-      for (int k = 0; k < 12; k++) apb_read(20'h00800 + v * 20'h40 + k * 4, counter[k]);
+      for (int k = 0; k < 12; k++) apb.read(20'h00800 + v * 20'h40 + k * 4, counter[k]);
       for (int k = 2; k < 12; k++) ends += counter[k];
       checks++;
       if (counter[0] + refused != issued)
@@ -716,10 +677,10 @@ module tb_top;
     for (int v = 0; v < NVNO; v++) begin
       drops[v] = 0;
       for (int k = 2; k <= 10; k++) begin
-        apb_read(20'h00800 + v * 20'h40 + k * 4, counter);
+        apb.read(20'h00800 + v * 20'h40 + k * 4, counter);
         drops[v] += counter;
       end
-      apb_read(20'h0082c + v * 20'h40, counter);
+      apb.read(20'h0082c + v * 20'h40, counter);
       records_total += counter;
       drops_total += drops[v];
       iterations += ring_iterations[v];
@@ -802,7 +763,7 @@ module tb_top;
       if (disjoint < target_windows)
         fail($sformatf("isolation: both VNOs backlogged in only %0d disjoint windows", disjoint));
       // every record of the aggressor must be one of the model's and stop at the cap
-      apb_read(20'h00420 + target_vno[0] * 20'h40, counter);
+      apb.read(20'h00420 + target_vno[0] * 20'h40, counter);
       records_a = counter[15:0];
       check_candidates(target_vno[0], records_a, matched_a);
       for (int n = 0; n < records_a; n++) begin
@@ -815,7 +776,7 @@ module tb_top;
         fail($sformatf("isolation: %0d of %0d records of VNO %0d stop below the cap of %0d", below_cap, records_a,
                        target_vno[0], target_cap));
       lost_b = drops[target_vno[1]];
-      apb_read(20'h00420 + target_vno[1] * 20'h40, counter);
+      apb.read(20'h00420 + target_vno[1] * 20'h40, counter);
       if (counter[15:0] < expected_count[target_vno[1]]) lost_b += expected_count[target_vno[1]] - counter[15:0];
       checks++;
       if (lost_b != 0) fail($sformatf("isolation: VNO %0d lost %0d bursts", target_vno[1], lost_b));
@@ -843,18 +804,6 @@ module tb_top;
 
   // SEQUENCE
   initial begin
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
-    adc_valid = 1'b0;
-    adc_i = '0;
-    adc_q = '0;
-    tmr_sf_strobe = 1'b0;
-    tmr_timestamp = '0;
     for (int v = 0; v < NVNO; v++) begin
       expected_count[v] = 0;
       ring_count[v] = 0;
@@ -867,6 +816,7 @@ module tb_top;
       watchdog_limit = count_lines({vectors, "/adc.txt"}) + DRAIN_CLOCKS;
     load_rings();
     load_target();
+    adc.load_gaps({vectors, "/adc_gaps.txt"});
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -875,7 +825,7 @@ module tb_top;
 
     fork
       run_script();
-      run_adc();
+      adc.play({vectors, "/adc.txt"});
     join
 
     check_records(1'b1);
@@ -888,10 +838,12 @@ module tb_top;
       if (target_kind != "") report_target();
     end
 
-    if (errors == 0 && memory.errors == 0 && checks > 0) begin
-      $display("PASS tb_top: %0d checks, %0d AXI bursts", checks, memory.bursts);
+    checks += apb.checks;
+    if (errors == 0 && memory.errors == 0 && apb.errors == 0 && adc.errors == 0 && checks > 0) begin
+      $display("PASS tb_top: %0d checks, %0d AXI bursts, %0d APB accesses", checks, memory.bursts, apb.accesses);
     end else begin
-      $display("FAIL tb_top: %0d errors, %0d memory errors, %0d checks", errors, memory.errors, checks);
+      $display("FAIL tb_top: %0d errors, %0d memory errors, %0d APB errors, %0d ADC errors, %0d checks", errors,
+               memory.errors, apb.errors, adc.errors, checks);
     end
     $finish;
   end
