@@ -101,7 +101,10 @@ module dbd_adc_bfm #(
     @(posedge clk);
     idle();
     done = 1'b1;
-    if (gap_percent != 0) $display("adc_bfm: %0d lines, %0d gap clocks", line, gap_clocks);
+    if (gap_percent != 0) begin
+      $display("adc_bfm: %0d lines, %0d gap clocks", line, gap_clocks);
+      if (gap_clocks == 0) fail("gaps asked for and none inserted");
+    end
   endtask
 
 endmodule

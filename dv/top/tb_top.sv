@@ -200,10 +200,13 @@ module tb_top;
     endcase
   endfunction
 
-  // The access starts in the clock after reset is released, the first one in which it may.
+  // Called in the clock edge that releases reset, so the setup phase is in the first clock after
+  // reset and the access waits for the block to leave its internal reset.
   task automatic read_id();
     logic [31:0] id;
+    apb.lead_clocks = 0;
     apb.read(20'h00000, id);
+    apb.lead_clocks = 1;
     checks++;
     if (id !== 32'h4442_4d01) fail($sformatf("ID register %h", id));
   endtask

@@ -141,6 +141,7 @@ class Scenario:
     unchecked: list = field(default_factory=list)      # VNOs whose admissions hang on decoder timing, not compared
     target: tuple = None              # kind and figures of a target measurement, written to target.txt
     check: object = None              # called with the scenario, outcomes and back end after the model run
+    adc_gaps: tuple = None            # percent, longest gap and seed name of clocks the ADC model holds between lines
 
 
 def uw_words(table):
@@ -1008,6 +1009,10 @@ def write_files(sc, out, adc_i, adc_q, valid, strobe, script, back):
         for v in sc.vnos:
             for first, base, log2, stride in back.rings[v.index]:
                 handle.write('%x %x %x %x %x\n' % (v.index, base, log2, stride, first))
+    # Gap clocks carry no sample and no time stamp, so the records stay those of the stream without them.
+    if sc.adc_gaps:
+        with open(os.path.join(out, 'adc_gaps.txt'), 'w') as handle:
+            handle.write('%d %d %s\n' % sc.adc_gaps)
 
 
 # NAMED SCENARIOS
@@ -1041,6 +1046,15 @@ def random_init():
     sc = one_carrier_qpsk()
     sc.name = 'random_init'
     sc.stimulus = 'one_carrier_qpsk'
+    return sc
+
+
+def adc_gaps():
+    """one_carrier_qpsk with the ADC model holding adc_valid low for 1 to 8 clocks before 5% of the lines."""
+    sc = one_carrier_qpsk()
+    sc.name = 'adc_gaps'
+    sc.stimulus = 'one_carrier_qpsk'
+    sc.adc_gaps = (5, 8, 'adc_gaps/pattern')
     return sc
 
 
@@ -1179,6 +1193,7 @@ SCENARIOS = {
     'offset_edge': offset_edge,
     'plan_swap_straddle': plan_swap_straddle,
     'random_init': random_init,
+    'adc_gaps': adc_gaps,
     'mixed_rates': mixed_rates,
     'reset_mid_traffic': reset_mid_traffic,
     'one_carrier_qpsk': one_carrier_qpsk,
