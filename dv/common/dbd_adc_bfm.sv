@@ -12,9 +12,9 @@ module dbd_adc_bfm #(
   // KNOBS
   // Gap clocks are inserted between stimulus lines and carry no sample, so the stream of lines and
   // the timestamps that the timing source gives them stay those of the model.
-  int unsigned gap_percent = 0;  // chance of a gap before a line
-  int unsigned gap_longest = 1;  // clocks in a gap, drawn from 1 to this
-  int          gap_state = 1;  // $random state, set from the seed name
+  int unsigned     gap_percent = 0;  // chance of a gap before a line
+  int unsigned     gap_longest = 1;  // clocks in a gap, drawn from 1 to this
+  int              gap_state = 1;  // $random state, set from the seed name
 
   // STATE
   longint unsigned line = 0;  // stimulus lines on the ports so far

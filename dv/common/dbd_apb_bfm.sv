@@ -48,8 +48,8 @@ module dbd_apb_bfm #(
 
   // ACCESS
   // Callers in parallel threads are served one at a time, in the order in which they find the bus free.
-  task automatic access(input bit write, input logic [AW-1:0] addr, input logic [DW-1:0] data,
-                        input logic [DW/8-1:0] strobe, output logic [DW-1:0] rdata, output logic error);
+  task automatic transfer(input bit write, input logic [AW-1:0] addr, input logic [DW-1:0] data,
+                          input logic [DW/8-1:0] strobe, output logic [DW-1:0] rdata, output logic error);
     int unsigned wait_clocks;
     while (busy) @(posedge clk);
     busy = 1'b1;
@@ -74,8 +74,8 @@ module dbd_apb_bfm #(
         break;
       end
     end while (pready !== 1'b1);
-    rdata   = prdata;
-    error   = pslverr;
+    rdata = prdata;
+    error = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
     accesses++;
@@ -85,18 +85,16 @@ module dbd_apb_bfm #(
   task automatic write(input logic [AW-1:0] addr, input logic [DW-1:0] data, input bit expect_error,
                        output logic error);
     logic [DW-1:0] unused;
-    access(1'b1, addr, data, '1, unused, error);
+    transfer(1'b1, addr, data, '1, unused, error);
     checks++;
-    if (error !== expect_error)
-      fail($sformatf("write %h: PSLVERR %b, expected %b", addr, error, expect_error));
+    if (error !== expect_error) fail($sformatf("write %h: PSLVERR %b, expected %b", addr, error, expect_error));
   endtask
 
   task automatic read(input logic [AW-1:0] addr, output logic [DW-1:0] data, input bit expect_error = 1'b0);
     logic error;
-    access(1'b0, addr, '0, '0, data, error);
+    transfer(1'b0, addr, '0, '0, data, error);
     checks++;
-    if (error !== expect_error)
-      fail($sformatf("read %h: PSLVERR %b, expected %b", addr, error, expect_error));
+    if (error !== expect_error) fail($sformatf("read %h: PSLVERR %b, expected %b", addr, error, expect_error));
   endtask
 
   // PROTOCOL CHECKS
