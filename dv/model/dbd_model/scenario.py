@@ -1058,6 +1058,15 @@ def adc_gaps():
     return sc
 
 
+def adc_gaps_mixed_rates():
+    """mixed_rates with the ADC model holding adc_valid low for 1 to 4 clocks before 2% of the lines."""
+    sc = mixed_rates()
+    sc.name = 'adc_gaps_mixed_rates'
+    sc.stimulus = 'mixed_rates'
+    sc.adc_gaps = (2, 4, 'adc_gaps_mixed_rates/pattern')
+    return sc
+
+
 def one_carrier_errors():
     rng = gen.rng_for('one_carrier_errors/impairments')
     car = _qpsk_carrier()
@@ -1194,6 +1203,7 @@ SCENARIOS = {
     'plan_swap_straddle': plan_swap_straddle,
     'random_init': random_init,
     'adc_gaps': adc_gaps,
+    'adc_gaps_mixed_rates': adc_gaps_mixed_rates,
     'mixed_rates': mixed_rates,
     'reset_mid_traffic': reset_mid_traffic,
     'one_carrier_qpsk': one_carrier_qpsk,
