@@ -9,7 +9,7 @@ module dbd_timer_bfm #(
 );
 
   // The time base counts sample times, not clocks, so gap clocks that the ADC model inserts move no
-  // timestamp. The stamp of a line is the number of lines before it plus the start value.
+  // timestamp. A sample time is stamped with the count of those before it, or counts on from a loaded value.
   logic [TW-1:0] count = '0;
   logic [TW-1:0] load_value;
   bit load_pending = 1'b0;
