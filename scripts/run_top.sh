@@ -24,6 +24,7 @@ if [ "${COVERAGE:-}" = 1 ]; then
 fi
 mkdir -p "$out"
 cd "$root"
+rm -f "$out/check.json"
 
 PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out "$out" >"$out/model.log" 2>&1 \
   || { tail -20 "$out/model.log"; echo "FAIL top $scenario: model"; exit 1; }
@@ -46,10 +47,20 @@ PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out
   fi
 ) 9>"$lock"
 
+# a scenario in checking mode logs its ports and is checked after the run
+port_log=()
+[ -f "$out/check.json" ] && port_log=(+portlog="$out/ports.txt")
+
 seed=$(( $(printf "%s" "$scenario" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
 cd "$out"
-"$obj/Vtb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$out" "${cov_run[@]}" >run.log 2>&1 || true
+"$obj/Vtb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$out" "${cov_run[@]}" "${port_log[@]}" \
+  >run.log 2>&1 || true
 tail -5 run.log
 [ "${COVERAGE:-}" = 1 ] && echo "coverage data: $out/coverage.dat"
 grep -q "^PASS" run.log || { echo "FAIL top $scenario"; exit 1; }
 if grep -q "^FAIL\|%Error\|Assertion failed" run.log; then echo "FAIL top $scenario"; exit 1; fi
+if [ ${#port_log[@]} -ne 0 ]; then
+  PYTHONPATH=$root/dv/model python3 -m dbd_model.check --out "$out" >"$out/check.log" 2>&1 || true
+  tail -3 "$out/check.log"
+  grep -q "^PASS check" "$out/check.log" || { echo "FAIL top $scenario: check"; exit 1; }
+fi

@@ -1,5 +1,6 @@
 dv/top/dbd_axi_mem.sv
 dv/top/dbd_bus_monitor.sv
+dv/top/dbd_port_log.sv
 dv/checkers/dbd_top_sva.sv
 dv/checkers/dbd_top_cover.sv
 dv/checkers/dbd_ddc_sva.sv

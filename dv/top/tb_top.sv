@@ -120,6 +120,8 @@ module tb_top;
   longint unsigned watchdog_limit = 0;
   bit          adc_done = 0;
   longint unsigned adc_line = 0;  // index of the adc.txt line on the ports
+  int          software_log = 0;  // APB accesses for the checks run after simulation, with +portlog
+  int unsigned poll_vno = 0;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -177,6 +179,8 @@ module tb_top;
     end while (!pready);
     rdata = prdata;
     err   = pslverr;
+    if (software_log != 0)
+      $fdisplay(software_log, "%0d APB %0d %h %h %0d", clock_count, write, addr, write ? data : rdata, err);
     psel    <= 1'b0;
     penable <= 1'b0;
   endtask
@@ -223,6 +227,7 @@ module tb_top;
     while (!$feof(fd)) begin
       if ($fscanf(fd, "%h %h %h %h\n", v, i, q, s) != 4) break;
       @(posedge clk);
+      if (software_log != 0 && adc_line == 0) $fdisplay(software_log, "%0d ADC", clock_count);
       adc_valid     <= v[0];
       adc_i         <= i[15:0];
       adc_q         <= q[15:0];
@@ -274,7 +279,24 @@ module tb_top;
         end
         "T": begin
           void'($fscanf(fd, "%h", a));
-          while (adc_line < a && !adc_done) @(posedge clk);
+          while (adc_line < a && !adc_done) begin
+            @(posedge clk);
+            // pages held, polled while waiting when the run is checked after simulation
+            if (software_log != 0 && clock_count % 32 == 0) begin
+              apb_read(20'h00428 + poll_vno * 20'h40, rdata);
+              poll_vno = (poll_vno + 1) % NVNO;
+            end
+          end
+        end
+        "WX": begin
+          logic err;
+          void'($fscanf(fd, "%h %h", a, d));
+          apb_access(1'b1, a[19:0], d, rdata, err);
+        end
+        "CONSUME": begin
+          void'($fscanf(fd, "%h", a));
+          apb_read(20'h00420 + a * 20'h40, rdata);
+          apb_write(20'h00424 + a * 20'h40, {16'h0, rdata[15:0]}, 1'b0);
         end
         "RST": begin
           void'($fscanf(fd, "%h", a));
@@ -727,6 +749,18 @@ module tb_top;
     end
   endtask
 
+  // Every counter and ring register at the end, into the software log.
+  task automatic dump_registers(input bit drained);
+    logic [31:0] rdata;
+    $fdisplay(software_log, "%0d END %0d", clock_count, drained);
+    for (int v = 0; v < NVNO; v++) begin
+      for (int k = 0; k < 16; k++) apb_read(20'h00800 + v * 20'h40 + k * 4, rdata);
+      for (int offset = 'h04; offset <= 'h28; offset += 4) apb_read(20'h00400 + v * 20'h40 + offset, rdata);
+    end
+    apb_read(20'h00018, rdata);
+    $fclose(software_log);
+  endtask
+
   // SEQUENCE
   initial begin
     psel = 1'b0;
@@ -753,6 +787,11 @@ module tb_top;
       watchdog_limit = count_lines({vectors, "/adc.txt"}) + DRAIN_CLOCKS;
     load_rings();
     load_target();
+    if ($test$plusargs("portlog")) begin
+      software_log = $fopen({vectors, "/software.txt"}, "w");
+      if (software_log == 0) fail("cannot open software.txt");
+      for (int v = 0; v < NVNO; v++) unchecked[v] = 1;
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -772,6 +811,7 @@ module tb_top;
       check_stats();
       check_accounting(drained);
       if (target_kind != "") report_target();
+      if (software_log != 0) dump_registers(drained);
     end
 
     if (errors == 0 && memory.errors == 0 && checks > 0) begin

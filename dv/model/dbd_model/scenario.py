@@ -140,6 +140,7 @@ class Scenario:
     region_words: dict = field(default_factory=dict)   # carrier: region size in words set instead of the rule
     unchecked: list = field(default_factory=list)      # VNOs whose admissions hang on decoder timing, not compared
     target: tuple = None              # kind and figures of a target measurement, written to target.txt
+    checking: bool = False            # timing-dependent outcomes checked after simulation, not predicted
     check: object = None              # called with the scenario, outcomes and back end after the model run
 
 
@@ -378,9 +379,10 @@ def front_end(sc, adc_i, adc_q, first_valid, last_valid, strobe_clocks, stages):
         store = det.Samples(len(result['i']) + 16)
         for k in range(len(result['i'])):
             store.put(int(result['count'][k]), int(result['i'][k]), int(result['q'][k]), 0)
+        # markers by running superframe index, so any number of superframes can be told apart
         markers = {}
-        for k in np.flatnonzero(result['sf']):
-            markers[int(result['sfn'][k])] = int(result['count'][k])
+        for number, k in enumerate(np.flatnonzero(result['sf'])):
+            markers[number] = int(result['count'][k])
         newest = result['newest']
         period = 1 << car.decim()
 
@@ -782,6 +784,11 @@ def admission_overruns(sc, detected, regions):
     return aborts
 
 
+def superframe_index(window, strobe_times):
+    """Running index of the superframe whose scan issued the window."""
+    return max(n for n, clock in strobe_times.items() if clock - FIRST_TIMESTAMP <= window.strobe_clock)
+
+
 def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=None):
     """det on every window in plan order per carrier, then the back end."""
     carriers = {c.index: c for c in sc.carriers}
@@ -807,7 +814,8 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
                     back.count(w.vno, records.EVT_DROP['carrier_disabled'])
                     outcomes.append((w, 'carrier_disabled'))
                     continue
-            p0 = markers[w.sfn] + 2 * w.start
+            number = superframe_index(w, strobe_times)
+            p0 = markers[number] + 2 * w.start
             s0 = p0 - 2 * car.win - 1
 
             # a window that meets a full queue is refused on arrival
@@ -838,7 +846,7 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
             end_previous = acq.n_det + 2 * car.l0
             window = det.Window(c, w.vno, w.slot, w.start, w.len, w.mcmask, w.sfn)
             track = det.Track(store.ri, store.rq, acq.pos0, car.l0, car.loop)
-            burst = det.Burst(window, acq, car.l0, uw_table[car.uwsel], strobe_times[w.sfn], track)
+            burst = det.Burst(window, acq, car.l0, uw_table[car.uwsel], strobe_times[number], track)
             det.collect(burst)
             detected.append((c, w, burst, store, clock_of))
 
@@ -942,13 +950,16 @@ def run(sc, out):
     adc_i, adc_q = channel.to_adc(timeline)
     adc_i[valid == 0] = 0
     adc_q[valid == 0] = 0
+    if sc.checking:
+        from . import check
+        return check.predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, uw_table)
 
     # receiver on the last phase, the one whose records are checked
     phase, plan_model, first_valid, strobes, end_valid = layouts[-1]
     back = BackEnd(sc, code_table)
     back.controls = controls
     front = front_end(sc, adc_i, adc_q, first_valid, end_valid, strobes, back.stages)
-    strobe_times = {(n + 1) & 3: clock + FIRST_TIMESTAMP for n, clock in enumerate(strobes)}
+    strobe_times = {n: clock + FIRST_TIMESTAMP for n, clock in enumerate(strobes)}
     symbol_clocks = max(c.clocks_per_symbol for c in sc.carriers)
     disabled_at = {}
     for index, after, addr, data in sc.late_writes:
@@ -1185,6 +1196,8 @@ from . import scen_control  # noqa: E402, after the table it extends
 SCENARIOS.update(scen_control.SCENARIOS)
 from . import scen_targets  # noqa: E402
 SCENARIOS.update(scen_targets.SCENARIOS)
+from . import random_traffic  # noqa: E402
+SCENARIOS.update(random_traffic.SCENARIOS)
 
 
 def write_stages(out, back):

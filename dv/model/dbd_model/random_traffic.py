@@ -1,0 +1,314 @@
+from dataclasses import dataclass
+
+from . import btp, channel, codes, gen
+
+SUPERFRAMES = 20            # superframes of the phase after the reset
+FIRST_SUPERFRAMES = 3       # superframes of the phase that the reset cuts short
+RESET_AT = 2.5              # superframes from the first strobe to the reset
+PERIODIC_ROOM = 700         # symbols per superframe from which a carrier repeats one layout
+FIXED_VNOS = (0, 1, 2, 3, 4)
+SWAPPING_VNOS = (5, 6, 7)
+GUARD_SYMBOLS = 12
+ISSUE_MARGIN = 3000         # clocks between the last window issue of a superframe and the next strobe
+DISABLE_MARGIN = 400        # clocks between a VNO enable write and any window issue of that VNO
+STROBE_MARGIN = 2500        # clocks between a VNO enable write and a strobe
+MODCOD_MARGIN = 9000        # clocks between a MODCOD write and a header that uses the entry
+CONSUME_MARK = 1 << 31      # RING_CONS data that the script turns into a read of RING_PROD written back
+REFERENCE_LEVEL = 3500.0    # amplitude of the fastest carrier at 20 dB
+LOWEST_LEVEL = 1200.0
+
+QPSK, PSK8, APSK16 = 0, 1, 2
+LONG = 1 << 14
+VALID = 1 << 16
+
+
+def modcod_word(mod, code, gamma=0):
+    return VALID | (gamma << 6) | (code << 2) | mod | (LONG if code >= 5 else 0)
+
+
+# MODCOD table at start, every modulation with short and long codes and three ring ratios; entry 7 is reserved
+START_MODCODS = {
+    0: modcod_word(QPSK, 1),
+    1: modcod_word(QPSK, 5),
+    2: modcod_word(PSK8, 2),
+    3: modcod_word(PSK8, 7),
+    4: modcod_word(APSK16, 3, 91),
+    5: modcod_word(APSK16, 8, 84),
+    6: modcod_word(APSK16, 0, 100),
+    7: 0,
+}
+LONG_ENTRIES = 0x2A
+# rewrites during the run bring in the other default codes and a fourth ring ratio, at equal or shorter lengths
+REWRITES = [
+    (0, modcod_word(QPSK, 4)),
+    (1, modcod_word(QPSK, 6)),
+    (3, modcod_word(PSK8, 9)),
+    (4, modcod_word(APSK16, 3, 76)),
+]
+
+
+@dataclass
+class Traffic:
+    """Figures that set one random scenario apart."""
+    name: str
+    rates: list                 # Msym/s per carrier, the fast ones first
+    l0s: list
+    esnos: list                 # dB per carrier
+    superframe_symbols: int     # of the slowest carrier
+    quota_vno: int              # small quota, and a ring of four left full for a while
+    stall_vno: int              # responses held for two superframes
+    error_vno: int              # SLVERR, then restarted
+    toggle_vno: int             # disabled and enabled again
+    small_region: int           # carrier with a region below the rule
+    axi_ready: int = 70
+
+
+def burst_length(word, l0):
+    mod, code = word & 3, (word >> 2) & 0xF
+    return gen.burst_symbols(l0, 6144 if code >= 5 else 1536, (2, 3, 4)[mod])
+
+
+def make_carriers(traffic):
+    """Carriers packed across the slice from -31 MHz with guard bands, at their own Es/N0."""
+    sigma = channel.sigma_for(20.0, REFERENCE_LEVEL, max(traffic.rates) * 1e6)
+    carriers = []
+    low = -31e6
+    for c, rate in enumerate(traffic.rates):
+        width = 1.4 * rate * 1e6 + 0.6e6
+        level = max(channel.amplitude_for(traffic.esnos[c], sigma, rate * 1e6), LOWEST_LEVEL)
+        carriers.append(gen.Carrier(index=c, rate=rate * 1e6, centre=low + width / 2, rolloff=c % 3, uwsel=c & 3,
+                                    l0=traffic.l0s[c], win=16, loop=0xA5, amplitude=float(level)))
+        low += width
+    return carriers, sigma
+
+
+class Builder:
+    def __init__(self, traffic):
+        from . import scenario
+        self.top = scenario
+        self.traffic = traffic
+        self.rng = gen.rng_for(traffic.name + '/plan')
+        self.carriers, self.sigma = make_carriers(traffic)
+        self.symbol_clocks = max(c.clocks_per_symbol for c in self.carriers)
+        self.period = traffic.superframe_symbols * self.symbol_clocks
+
+    def due(self, car, start):
+        return btp.due_time(start, car.cps(), self.top.pipeline_delay(car) & 0xFFFFFF)
+
+    def fits(self, entries, car, room):
+        return [e for e in entries if START_MODCODS[e] and burst_length(START_MODCODS[e], car.l0) + 4 <= room]
+
+    def periodic(self, car):
+        return self.period / car.clocks_per_symbol >= PERIODIC_ROOM
+
+    def plans(self, superframes):
+        """Slots of every superframe of one phase: fast carriers repeat a layout, slow ones run on."""
+        rng = self.rng
+        plans = [[] for _ in range(superframes)]
+        owner = int(rng.integers(0, len(FIXED_VNOS)))
+        for car in [c for c in self.carriers if self.periodic(c)]:
+            room_total = int(self.period / car.clocks_per_symbol)
+            start, layout = 8, []
+            while self.due(car, start) < self.period - ISSUE_MARGIN:
+                room = room_total - start - GUARD_SYMBOLS
+                # one slot of long codes at most, so every VNO gets slots
+                long_taken = any(slot.mcmask & LONG_ENTRIES for slot in layout)
+                candidates = self.fits([e for e in range(7) if not (long_taken and 1 << e & LONG_ENTRIES)], car, room)
+                if not candidates:
+                    break
+                count = min(len(candidates), int(rng.integers(1, 4)))
+                entries = sorted(int(e) for e in rng.choice(candidates, size=count, replace=False))
+                length = max(burst_length(START_MODCODS[e], car.l0) for e in entries) + 4
+                layout.append(gen.Slot(car.index, FIXED_VNOS[owner % len(FIXED_VNOS)], start, length,
+                                       sum(1 << e for e in entries) | 0x80))
+                owner += 1
+                start += length + GUARD_SYMBOLS
+            for number in range(superframes):
+                plans[number] += layout
+        owner = int(rng.integers(0, len(SWAPPING_VNOS)))
+        for car in [c for c in self.carriers if not self.periodic(c)]:
+            usable = [4, 6] if car.rate < 1e6 else [0, 2, 4, 6]
+            clock = 8 * car.clocks_per_symbol
+            while True:
+                number = int(clock // self.period)
+                start = int(round((clock - number * self.period) / car.clocks_per_symbol))
+                if self.due(car, start) > self.period - ISSUE_MARGIN:
+                    clock = (number + 1) * self.period + 8 * car.clocks_per_symbol
+                    continue
+                count = int(rng.integers(1, 3))
+                entries = sorted(int(e) for e in rng.choice(usable, size=count, replace=False))
+                length = max(burst_length(START_MODCODS[e], car.l0) for e in entries) + 4
+                end = number * self.period + (start + length) * car.clocks_per_symbol
+                if end > superframes * self.period:
+                    break
+                plans[number].append(gen.Slot(car.index, SWAPPING_VNOS[owner % len(SWAPPING_VNOS)], start, length,
+                                              sum(1 << e for e in entries) | 0x80))
+                owner += 1
+                clock = end + (GUARD_SYMBOLS + int(rng.integers(0, 60))) * car.clocks_per_symbol
+        by_index = {c.index: c for c in self.carriers}
+        for plan in plans:
+            plan.sort(key=lambda s: (s.vno, self.due(by_index[s.carrier], s.start), s.carrier))
+        return plans
+
+    def transmit(self, slot):
+        """One burst for a slot: mostly good, sometimes absent, off in its header, or for another VNO."""
+        rng = self.rng
+        car = self.carriers[slot.carrier]
+        entries = self.fits([e for e in range(7) if slot.mcmask >> e & 1], car, slot.length)
+        send = self.top.Transmit(modcod_index=int(rng.choice(entries)))
+        roll = rng.random()
+        if roll < 0.06:
+            send.present = False
+        elif roll < 0.11:
+            send.header_flips = int(rng.integers(5, 8))
+            send.truncate = True
+        elif roll < 0.15:
+            send.modcod_word = START_MODCODS[send.modcod_index]
+            send.modcod_index = 7
+            send.truncate = True
+        elif roll < 0.18:
+            send.vno_tag = (slot.vno + 1) % 8
+            send.truncate = True
+        span = car.rate / (car.l0 // 2 + 1)
+        send.impairment = channel.Impairment(freq_hz=float(rng.uniform(-0.6, 0.6)) * span,
+                                             phase=float(rng.uniform(0.0, 6.28)),
+                                             timing=float(rng.uniform(-0.3, 0.3)))
+        return send
+
+    def header_clock(self, number, slot):
+        """Clock from the first strobe at which det has the header, near enough for the margins."""
+        car = self.carriers[slot.carrier]
+        delay = self.top.pipeline_delay(car) + car.win * car.clocks_per_symbol
+        return number * self.period + (slot.start + car.l0 + 32) * car.clocks_per_symbol + delay
+
+    def issue_clocks(self, plans, vno):
+        """Clocks from the first strobe at which btp issues the VNO's windows."""
+        clocks = []
+        for number, plan in enumerate(plans):
+            for slot in plan:
+                if slot.vno == vno:
+                    clocks.append(number * self.period + max(self.due(self.carriers[slot.carrier], slot.start), 1))
+        return clocks
+
+    def quiet_clock(self, plans, vno, low, high):
+        """A clock in [low, high) away from the strobes and from the VNO's window issues."""
+        issues = self.issue_clocks(plans, vno)
+        for _ in range(400):
+            clock = float(self.rng.uniform(low, high))
+            offset = clock % self.period
+            if offset < STROBE_MARGIN or offset > self.period - STROBE_MARGIN:
+                continue
+            if all(abs(clock - issue) > DISABLE_MARGIN for issue in issues):
+                return clock
+        raise ValueError('no clock between %d and %d clear of the windows of VNO %d' % (low, high, vno))
+
+    def symbols(self, clock):
+        return clock / self.symbol_clocks
+
+    def events(self, plans, sends):
+        """Late accesses, held responses and bus errors of the second phase, close together by design."""
+        top, traffic, period, rng = self.top, self.traffic, self.period, self.rng
+        writes, stalls, errors = [], [], []
+
+        def write(clock, addr, data):
+            writes.append((1, self.symbols(clock), addr, data))
+
+        # software drains every ring once a superframe, except the quota VNO for a while
+        for number in range(SUPERFRAMES):
+            for v in range(8):
+                if v == traffic.quota_vno and 4 <= number < 10:
+                    continue
+                write(number * period + float(rng.uniform(0.3, 0.9)) * period, top.vno_reg(v, top.RING_CONS),
+                      CONSUME_MARK)
+
+        # held responses, an error with a restart, a disable and enable, an AXI stop
+        stalls.append((1, self.symbols(3.4 * period), traffic.stall_vno, int(2 * period)))
+        errors.append((1, self.symbols(6.2 * period), traffic.error_vno, 1))
+        write(8.5 * period, top.vno_reg(traffic.error_vno, top.VNO_CTRL), 3)
+        off = self.quiet_clock(plans, traffic.toggle_vno, 11 * period, 12 * period)
+        on = self.quiet_clock(plans, traffic.toggle_vno, 13 * period, 14 * period)
+        write(off, top.vno_reg(traffic.toggle_vno, top.VNO_CTRL), 0)
+        write(on, top.vno_reg(traffic.toggle_vno, top.VNO_CTRL), 1)
+        write(14.3 * period, 0x004, 1)
+        write(14.3 * period + float(rng.uniform(6000, 12000)), 0x004, 0)
+
+        # code table words written again with their own contents while codewords may hold them
+        code_table = codes.load()
+        for number, index in ((7, 1), (9, 3), (12, 8), (17, 6)):
+            code = code_table[index]
+            clock = (number + float(rng.uniform(0.2, 0.8))) * period
+            write(clock, top.region(5, 0x1000 + 4 * index + 2), code.edges)
+            write(clock + 40 * self.symbol_clocks, top.region(5, code.base + 1), code.matrix_words()[1])
+
+        # MODCOD rewrites, with no header of the entry near the write
+        for (entry, word), number in zip(REWRITES, (5, 9, 13, 16)):
+            clock = (number + float(rng.uniform(0.2, 0.8))) * period
+            write(clock, top.region(4, entry), word)
+            for n, plan in enumerate(plans):
+                for slot, send in zip(plan, sends[n]):
+                    if send.modcod_index != entry:
+                        continue
+                    heard = self.header_clock(n, slot)
+                    if send.modcod_index == entry and abs(heard - clock) < MODCOD_MARGIN:
+                        others = [e for e in self.fits([e for e in range(7) if slot.mcmask >> e & 1],
+                                                       self.carriers[slot.carrier], slot.length)
+                                  if e not in [r[0] for r in REWRITES]]
+                        if others:
+                            send.modcod_index = others[0]
+                        else:
+                            send.present = False
+                    elif send.modcod_index == entry and heard > clock:
+                        send.modcod_word = word
+        return writes, stalls, errors
+
+    def scenario(self):
+        top, traffic = self.top, self.traffic
+        vnos = []
+        for v in range(8):
+            small = v == traffic.quota_vno
+            vnos.append(top.Vno(v, quota=3 if small else 24, quantum=16384, icap=12 if v % 2 else 20,
+                                ring_base=0x10000000 + 0x100000 * v, ring_log2=2 if small else 5, ring_stride=11,
+                                plan_base=128 * v, plan_cap=48))
+        phases = []
+        second_sends = None
+        for superframes in (FIRST_SUPERFRAMES, SUPERFRAMES):
+            plans = self.plans(superframes)
+            sends = [[self.transmit(slot) for slot in plan] for plan in plans]
+            phases.append(top.Phase(superframe_symbols=traffic.superframe_symbols, plans=plans, sends=sends,
+                                    swap_each=True, swap_vnos=list(SWAPPING_VNOS)))
+            second_sends = sends
+        writes, stalls, errors = self.events(phases[1].plans, second_sends)
+
+        # nothing goes on air in the first phase after the reset
+        reset = RESET_AT * self.period
+        for number, plan in enumerate(phases[0].plans):
+            for slot, send in zip(plan, phases[0].sends[number]):
+                if number * self.period + slot.start * self.carriers[slot.carrier].clocks_per_symbol > reset - 1000:
+                    send.present = False
+
+        # responses held before the reset, so a record is in flight when it comes
+        stalls.append((0, self.symbols(1.9 * self.period), traffic.stall_vno, int(self.period)))
+        rule = top.region_sizes(self.carriers)
+        regions = {traffic.small_region: rule[traffic.small_region][1] * 3 // 5}
+        return top.Scenario(traffic.name, self.carriers, vnos, dict(START_MODCODS), list(range(10)), phases,
+                            noise_sigma=self.sigma, reset_after=self.symbols(RESET_AT * self.period),
+                            axi_ready=traffic.axi_ready, stalls=stalls, late_writes=sorted(writes, key=lambda w: w[1]),
+                            bus_errors=errors, region_words=regions, checking=True)
+
+
+def random_north_sea():
+    return Builder(Traffic('random_north_sea', rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25], l0s=[64, 32, 96, 64, 48, 96, 32, 64],
+                           esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=63, quota_vno=2, stall_vno=3,
+                           error_vno=1, toggle_vno=4, small_region=1)).scenario()
+
+
+def random_monsoon():
+    return Builder(Traffic('random_monsoon', rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25], l0s=[32, 64, 96, 48, 64, 32, 96, 64],
+                           esnos=[20, 16, 20, 20, 18, 20, 20, 16], superframe_symbols=63, quota_vno=0, stall_vno=4,
+                           error_vno=2, toggle_vno=1, small_region=0, axi_ready=50)).scenario()
+
+
+SCENARIOS = {
+    'random_north_sea': random_north_sea,
+    'random_monsoon': random_monsoon,
+}
