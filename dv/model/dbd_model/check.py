@@ -76,9 +76,13 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
             entries.append(entry)
             heard = w.strobe_clock + w.start * car.clocks_per_symbol + (car.l0 + 32) * car.clocks_per_symbol
             entry['heard'] = int(heard)
-            if number not in markers or heard + w.len * car.clocks_per_symbol > end_clock:
+            # a slot that the reset cuts may still hold a short burst that ends before it
+            last_sample = (w.strobe_clock + (w.start + w.len + car.win) * car.clocks_per_symbol
+                           + top.pipeline_delay(car) + top.LEAD_MARGIN)
+            if number not in markers:
                 entry['allowed'] = ['reset']
                 continue
+            entry['cut'] = last_sample > end_clock
             p0 = markers[number] + 2 * w.start
             s0 = p0 - 2 * car.win - 1
 
@@ -96,15 +100,21 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
             if det.span(p0, car.l0, car.win)[0] < 0:
                 entry['allowed'].append('overrun_window')
                 continue
-            acq = det.acquire(store.ri, store.rq, p0, car.l0, car.win, uw_table[car.uwsel], sc.eta)
-            if not acq.detect:
-                entry['allowed'].append('no_detect')
+            try:
+                acq = det.acquire(store.ri, store.rq, p0, car.l0, car.win, uw_table[car.uwsel], sc.eta)
+                if not acq.detect:
+                    entry['allowed'].append('no_detect')
+                    continue
+                end_previous = acq.n_det + 2 * car.l0
+                window = det.Window(c, w.vno, w.slot, w.start, w.len, w.mcmask, w.sfn)
+                track = det.Track(store.ri, store.rq, acq.pos0, car.l0, car.loop)
+                burst = det.Burst(window, acq, car.l0, uw_table[car.uwsel], strobe_times[number], track)
+                det.collect(burst)
+            except (IndexError, ValueError):
+                if not entry['cut']:
+                    raise
+                entry['allowed'] = ['reset']
                 continue
-            end_previous = acq.n_det + 2 * car.l0
-            window = det.Window(c, w.vno, w.slot, w.start, w.len, w.mcmask, w.sfn)
-            track = det.Track(store.ri, store.rq, acq.pos0, car.l0, car.loop)
-            burst = det.Burst(window, acq, car.l0, uw_table[car.uwsel], strobe_times[number], track)
-            det.collect(burst)
             detected.append((c, w, burst, store, clock_of, entry))
     return entries, detected
 
@@ -219,7 +229,14 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
         sure, possible, collect = admission_overruns(sc, detected, top.carrier_regions(sc))
         for key, (c, w, burst, store, clock_of, entry) in enumerate(detected):
             before = dict(back.stats)
-            rec = back.burst(burst, burst.window, [car for car in sc.carriers if car.index == c][0], clock_of)
+            try:
+                rec = back.burst(burst, burst.window, [car for car in sc.carriers if car.index == c][0], clock_of)
+            except (IndexError, ValueError, KeyError):
+                # samples of a cut slot run out before the burst ends
+                if not entry['cut']:
+                    raise
+                entry['allowed'] = ['reset']
+                continue
             header_at = back.finished[-1][3] if rec is not None else None
             if rec is None:
                 events = [k for k in HEADER_EVENTS if back.stats.get((w.vno, k), 0) != before.get((w.vno, k), 0)]
@@ -247,6 +264,7 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
                 entry['allowed'] += control_allowances(entry, controls)
         for entry in entries:
             entry['phase'] = number
+            entry.pop('cut', None)
             if number + 1 < len(layouts) and 'reset' not in entry['allowed']:
                 entry['allowed'].append('reset')
             entry['allowed'] = sorted(set(entry['allowed']))
@@ -874,6 +892,10 @@ def main():
     for index, options in checker.choices.items():
         outcomes[options[0] if len(options) == 1 else 'open'] = outcomes.get(
             options[0] if len(options) == 1 else 'open', 0) + 1
+    per_vno = [sum(1 for r in checker.good if r['vno'] == v) for v in range(8)]
+    checker.notes.append('records per VNO %s' % ' '.join(str(count) for count in per_vno))
+    codes_seen = sorted({(r['meta'].mod, r['meta'].code) for r in checker.good})
+    checker.notes.append('modulation and code of the records %s' % ' '.join('%d/%d' % item for item in codes_seen))
     print('check %s: %d bursts, %d records, %d errored records, outcomes %s, %s' % (
         setup['name'], len(setup['bursts']), len(checker.good), len(checker.failed),
         ' '.join('%s=%d' % item for item in sorted(outcomes.items())), ', '.join(checker.notes)))

@@ -106,18 +106,20 @@ class Builder:
         rng = self.rng
         plans = [[] for _ in range(superframes)]
         owner = int(rng.integers(0, len(FIXED_VNOS)))
-        for car in [c for c in self.carriers if self.periodic(c)]:
+        for rank, car in enumerate([c for c in self.carriers if self.periodic(c)]):
             room_total = int(self.period / car.clocks_per_symbol)
             start, layout = 8, []
             while self.due(car, start) < self.period - ISSUE_MARGIN:
                 room = room_total - start - GUARD_SYMBOLS
-                # one slot of long codes at most, so every VNO gets slots
+                # the fastest carrier opens with a slot for every long code, and no layout has two
                 long_taken = any(slot.mcmask & LONG_ENTRIES for slot in layout)
                 candidates = self.fits([e for e in range(7) if not (long_taken and 1 << e & LONG_ENTRIES)], car, room)
                 if not candidates:
                     break
                 count = min(len(candidates), int(rng.integers(1, 4)))
                 entries = sorted(int(e) for e in rng.choice(candidates, size=count, replace=False))
+                if rank == 0 and not layout:
+                    entries = self.fits([e for e in range(7) if 1 << e & LONG_ENTRIES], car, room) or entries
                 length = max(burst_length(START_MODCODS[e], car.l0) for e in entries) + 4
                 layout.append(gen.Slot(car.index, FIXED_VNOS[owner % len(FIXED_VNOS)], start, length,
                                        sum(1 << e for e in entries) | 0x80))
@@ -214,23 +216,26 @@ class Builder:
             writes.append((1, self.symbols(clock), addr, data))
 
         # software drains every ring once a superframe, except the quota VNO for a while
+        full_from = int(rng.integers(2, 5))
         for number in range(SUPERFRAMES):
             for v in range(8):
-                if v == traffic.quota_vno and 4 <= number < 10:
+                if v == traffic.quota_vno and full_from <= number < full_from + 9:
                     continue
                 write(number * period + float(rng.uniform(0.3, 0.9)) * period, top.vno_reg(v, top.RING_CONS),
                       CONSUME_MARK)
 
         # held responses, an error with a restart, a disable and enable, an AXI stop
-        stalls.append((1, self.symbols(3.4 * period), traffic.stall_vno, int(2 * period)))
-        errors.append((1, self.symbols(6.2 * period), traffic.error_vno, 1))
-        write(8.5 * period, top.vno_reg(traffic.error_vno, top.VNO_CTRL), 3)
-        off = self.quiet_clock(plans, traffic.toggle_vno, 11 * period, 12 * period)
-        on = self.quiet_clock(plans, traffic.toggle_vno, 13 * period, 14 * period)
+        stalls.append((1, self.symbols(float(rng.uniform(2.5, 4.5)) * period), traffic.stall_vno, int(2 * period)))
+        error = float(rng.uniform(5.0, 7.0)) * period
+        errors.append((1, self.symbols(error), traffic.error_vno, 1))
+        write(error + float(rng.uniform(1.5, 2.5)) * period, top.vno_reg(traffic.error_vno, top.VNO_CTRL), 3)
+        off = self.quiet_clock(plans, traffic.toggle_vno, 10 * period, 12 * period)
+        on = self.quiet_clock(plans, traffic.toggle_vno, off + period, off + 2.5 * period)
         write(off, top.vno_reg(traffic.toggle_vno, top.VNO_CTRL), 0)
         write(on, top.vno_reg(traffic.toggle_vno, top.VNO_CTRL), 1)
-        write(14.3 * period, 0x004, 1)
-        write(14.3 * period + float(rng.uniform(6000, 12000)), 0x004, 0)
+        stop = float(rng.uniform(12.0, 15.0)) * period
+        write(stop, 0x004, 1)
+        write(stop + float(rng.uniform(6000, 12000)), 0x004, 0)
 
         # code table words written again with their own contents while codewords may hold them
         code_table = codes.load()
@@ -266,7 +271,7 @@ class Builder:
         vnos = []
         for v in range(8):
             small = v == traffic.quota_vno
-            vnos.append(top.Vno(v, quota=3 if small else 24, quantum=16384, icap=12 if v % 2 else 20,
+            vnos.append(top.Vno(v, quota=2 if small else 24, quantum=16384, icap=12 if v % 2 else 20,
                                 ring_base=0x10000000 + 0x100000 * v, ring_log2=2 if small else 5, ring_stride=11,
                                 plan_base=128 * v, plan_cap=48))
         phases = []
@@ -298,7 +303,7 @@ class Builder:
 
 def random_north_sea():
     return Builder(Traffic('random_north_sea', rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25], l0s=[64, 32, 96, 64, 48, 96, 32, 64],
-                           esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=63, quota_vno=2, stall_vno=3,
+                           esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=120, quota_vno=2, stall_vno=3,
                            error_vno=1, toggle_vno=4, small_region=1)).scenario()
 
 
