@@ -283,6 +283,7 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
                   'ring_base': v.ring_base, 'ring_log2': v.ring_log2, 'ring_stride': v.ring_stride}
                  for v in sc.vnos],
         'meta_mask': ['%016x' % m for m in top.META_MASK],
+        'codes': {str(index): [code_table[index].base, code_table[index].edges] for index in sc.code_indices},
         'phases': phases,
         'bursts': everything,
     }
@@ -735,6 +736,58 @@ class Checker:
         if lines and regs.get(0x018) is not None and lines[-1] != regs[0x018]:
             self.fail('irq port %02x, IRQ register %02x at the end' % (lines[-1], regs[0x018]))
 
+    # TABLE WRITES AND AXI STOP
+
+    def check_code_writes(self):
+        """A code table write is refused only while a codeword may hold the code, and taken only while none surely does."""
+        codes = {int(index): span for index, span in self.setup['codes'].items()}
+        written = {r['entry']['index']: r for r in self.good + self.failed if 'entry' in r}
+        count = refused = 0
+        for clock, write, addr, data, err in self.run.software:
+            if not write or addr >> 16 != 5 or clock >= self.run.end:
+                continue
+            # configuration writes come before the first strobe of their phase
+            phase = self.setup['phases'][min(self.epoch_of(clock), len(self.setup['phases']) - 1)]
+            if clock < self.run.clock(phase['strobes'][0]):
+                continue
+            word = (addr & 0xFFFF) >> 2
+            if word >= 0x1000:
+                code = (word - 0x1000) // 4
+            else:
+                code = next((index for index, (base, edges) in codes.items() if base <= word < base + edges), None)
+            count += 1
+            refused += err
+            may, sure = [], []
+            for entry in self.bursts:
+                request = self.requests.get(entry['index'])
+                if entry.get('code') != code or request is None or not request[1]:
+                    continue
+                record = written.get(entry['index'])
+                released = record['end'] if record else None
+                if request[0] <= clock + 50 and (released is None or released >= clock - 50):
+                    may.append(entry)
+                if request[0] < clock - 200 and record is not None and record['clock'] > clock + 200:
+                    sure.append(entry)
+            if err and not may:
+                self.fail('code %s word %x write refused at line %d with no codeword holding the code' % (
+                    code, word, self.run.line(clock)))
+            if not err and sure:
+                self.fail('code %s word %x written at line %d while %d codewords hold the code' % (
+                    code, word, self.run.line(clock), len(sure)))
+        self.notes.append('%d code table writes in traffic, %d refused' % (count, refused))
+
+    def check_axi_stop(self):
+        """No burst starts while AXI_STOP is set, beyond one already offered."""
+        writes = self.writes(0x004)
+        for number, (clock, data) in enumerate(writes):
+            if not data & 1:
+                continue
+            release = next((when for when, value in writes[number + 1:] if not value & 1), self.run.end)
+            started = [c for c, kind, fields in self.run.ports if kind == 'AW' and clock + 64 < c < release]
+            if started:
+                self.fail('%d bursts started while AXI_STOP was set, from line %d' % (
+                    len(started), self.run.line(started[0])))
+
     # QUOTAS
 
     def read_polls(self):
@@ -888,6 +941,8 @@ def main():
     checker.check_statistics()
     checker.check_quotas()
     checker.check_wait()
+    checker.check_code_writes()
+    checker.check_axi_stop()
     outcomes = {}
     for index, options in checker.choices.items():
         outcomes[options[0] if len(options) == 1 else 'open'] = outcomes.get(
