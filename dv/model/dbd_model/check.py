@@ -32,7 +32,6 @@ OUTCOMES = {
     'header_mismatch': ('header_mismatch', 1, 1),
     'reset': (None, 0, 0),
 }
-ADMITTED = ('record', 'bus_error', 'flushed', 'overrun_admitted')
 HEADER_EVENTS = {records.EVT_DROP['header_error']: 'header_error',
                  records.EVT_DROP['header_mismatch']: 'header_mismatch'}
 
@@ -94,6 +93,8 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
             if close:
                 entry['allowed'].append('plan_conflict_refused')
             queued.append(max([arrival, clock_of(det.span(p0, car.l0, car.win)[1] + 1)] + queued[-1:]))
+            if c in sc.region_words:
+                entry['allowed'].append('overrun_window')
             if end_previous is not None and s0 < end_previous:
                 entry['allowed'].append('plan_conflict')
                 continue
@@ -732,14 +733,15 @@ class Checker:
             if ((regs.get(0x018, 0) >> v) & 1) != int(bool(status & mask & 7)):
                 self.fail('VNO %d: IRQ bit %d with status %x under mask %x' % (
                     v, (regs.get(0x018, 0) >> v) & 1, status, mask))
-        lines = [int(fields[0], 16) for clock, kind, fields in self.run.ports if kind == 'IRQ' and clock <= self.run.end]
+        lines = [int(fields[0], 16) for clock, kind, fields in self.run.ports
+                 if kind == 'IRQ' and clock <= self.run.end]
         if lines and regs.get(0x018) is not None and lines[-1] != regs[0x018]:
             self.fail('irq port %02x, IRQ register %02x at the end' % (lines[-1], regs[0x018]))
 
     # TABLE WRITES AND AXI STOP
 
     def check_code_writes(self):
-        """A code table write is refused only while a codeword may hold the code, and taken only while none surely does."""
+        """A code write is refused only while a codeword may hold the code, and taken only while none surely does."""
         codes = {int(index): span for index, span in self.setup['codes'].items()}
         written = {r['entry']['index']: r for r in self.good + self.failed if 'entry' in r}
         count = refused = 0

@@ -1,6 +1,6 @@
 from dataclasses import dataclass
 
-from . import btp, channel, codes, gen
+from . import btp, channel, codes, det, gen
 
 SUPERFRAMES = 20            # superframes of the phase after the reset
 FIRST_SUPERFRAMES = 3       # superframes of the phase that the reset cuts short
@@ -37,7 +37,8 @@ START_MODCODS = {
     6: modcod_word(APSK16, 0, 100),
     7: 0,
 }
-LONG_ENTRIES = 0x2A
+LONG_ENTRIES = 0x2A             # entries 1, 3 and 5
+
 # rewrites during the run bring in the other default codes and a fourth ring ratio, at equal or shorter lengths
 REWRITES = [
     (0, modcod_word(QPSK, 4)),
@@ -293,24 +294,33 @@ class Builder:
 
         # responses held before the reset, so a record is in flight when it comes
         stalls.append((0, self.symbols(1.9 * self.period), traffic.stall_vno, int(self.period)))
-        rule = top.region_sizes(self.carriers)
-        regions = {traffic.small_region: rule[traffic.small_region][1] * 3 // 5}
+        # one region just above the floor of a window span, so bursts there overrun when the estimator is busy
+        car = self.carriers[traffic.small_region]
+        first, last = det.span(0, car.l0, car.win)
+        floor = (last - first + 4) // 4 + 2
+        rule = top.region_sizes(self.carriers)[car.index][1]
+        regions = {car.index: floor + (rule - floor) // 12}
         return top.Scenario(traffic.name, self.carriers, vnos, dict(START_MODCODS), list(range(10)), phases,
                             noise_sigma=self.sigma, reset_after=self.symbols(RESET_AT * self.period),
-                            axi_ready=traffic.axi_ready, stalls=stalls, late_writes=sorted(writes, key=lambda w: w[1]),
-                            bus_errors=errors, region_words=regions, checking=True)
+                            axi_ready=traffic.axi_ready, stalls=stalls,
+                            late_writes=sorted(writes, key=lambda item: item[1]), bus_errors=errors,
+                            region_words=regions, checking=True)
 
 
 def random_north_sea():
-    return Builder(Traffic('random_north_sea', rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25], l0s=[64, 32, 96, 64, 48, 96, 32, 64],
-                           esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=120, quota_vno=2, stall_vno=3,
-                           error_vno=1, toggle_vno=4, small_region=1)).scenario()
+    """Eight carriers up to 8 Msym/s, with superframes long enough for QPSK N = 6144 on the fastest."""
+    return Builder(Traffic('random_north_sea', rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25],
+                           l0s=[64, 32, 96, 64, 48, 96, 32, 64], esnos=[20, 18, 20, 16, 20, 18, 20, 20],
+                           superframe_symbols=120, quota_vno=2, stall_vno=3, error_vno=1, toggle_vno=4,
+                           small_region=1)).scenario()
 
 
 def random_monsoon():
-    return Builder(Traffic('random_monsoon', rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25], l0s=[32, 64, 96, 48, 64, 32, 96, 64],
-                           esnos=[20, 16, 20, 20, 18, 20, 20, 16], superframe_symbols=63, quota_vno=0, stall_vno=4,
-                           error_vno=2, toggle_vno=1, small_region=0, axi_ready=50)).scenario()
+    """One 16 Msym/s carrier beside seven slow ones, with a slower AXI port."""
+    return Builder(Traffic('random_monsoon', rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25],
+                           l0s=[32, 64, 96, 48, 64, 32, 96, 64], esnos=[20, 16, 20, 20, 18, 20, 20, 16],
+                           superframe_symbols=100, quota_vno=0, stall_vno=4, error_vno=2, toggle_vno=1,
+                           small_region=1, axi_ready=50)).scenario()
 
 
 SCENARIOS = {
