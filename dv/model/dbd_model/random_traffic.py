@@ -61,6 +61,7 @@ class Traffic:
     error_vno: int              # SLVERR, then restarted
     toggle_vno: int             # disabled and enabled again
     small_region: int           # carrier with a region below the rule
+    region_margin: int          # its words above the floor of one window span
     axi_ready: int = 70
 
 
@@ -272,7 +273,7 @@ class Builder:
         vnos = []
         for v in range(8):
             small = v == traffic.quota_vno
-            vnos.append(top.Vno(v, quota=2 if small else 24, quantum=16384, icap=12 if v % 2 else 20,
+            vnos.append(top.Vno(v, quota=1 if small else 24, quantum=16384, icap=12 if v % 2 else 20,
                                 ring_base=0x10000000 + 0x100000 * v, ring_log2=2 if small else 5, ring_stride=11,
                                 plan_base=128 * v, plan_cap=48))
         phases = []
@@ -298,8 +299,7 @@ class Builder:
         car = self.carriers[traffic.small_region]
         first, last = det.span(0, car.l0, car.win)
         floor = (last - first + 4) // 4 + 2
-        rule = top.region_sizes(self.carriers)[car.index][1]
-        regions = {car.index: floor + (rule - floor) // 12}
+        regions = {car.index: floor + traffic.region_margin}
         return top.Scenario(traffic.name, self.carriers, vnos, dict(START_MODCODS), list(range(10)), phases,
                             noise_sigma=self.sigma, reset_after=self.symbols(RESET_AT * self.period),
                             axi_ready=traffic.axi_ready, stalls=stalls,
@@ -312,7 +312,7 @@ def random_north_sea():
     return Builder(Traffic('random_north_sea', rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25],
                            l0s=[64, 32, 96, 64, 48, 96, 32, 64], esnos=[20, 18, 20, 16, 20, 18, 20, 20],
                            superframe_symbols=120, quota_vno=2, stall_vno=3, error_vno=1, toggle_vno=4,
-                           small_region=1)).scenario()
+                           small_region=1, region_margin=3)).scenario()
 
 
 def random_monsoon():
@@ -320,7 +320,7 @@ def random_monsoon():
     return Builder(Traffic('random_monsoon', rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25],
                            l0s=[32, 64, 96, 48, 64, 32, 96, 64], esnos=[20, 16, 20, 20, 18, 20, 20, 16],
                            superframe_symbols=100, quota_vno=0, stall_vno=4, error_vno=2, toggle_vno=1,
-                           small_region=1, axi_ready=50)).scenario()
+                           small_region=1, region_margin=2, axi_ready=50)).scenario()
 
 
 SCENARIOS = {
