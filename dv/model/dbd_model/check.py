@@ -738,6 +738,28 @@ class Checker:
         if lines and regs.get(0x018) is not None and lines[-1] != regs[0x018]:
             self.fail('irq port %02x, IRQ register %02x at the end' % (lines[-1], regs[0x018]))
 
+    # INTERRUPTS
+
+    def check_interrupts(self):
+        """With no status write, an interrupt rises by the first record and stays high."""
+        last_start = self.starts[-1]
+        levels = [(clock, int(fields[0], 16)) for clock, kind, fields in self.run.ports
+                  if kind == 'IRQ' and last_start < clock <= self.run.end]
+        for v in self.vnos:
+            if self.writes(top.vno_reg(v, top.VNO_STATUS)):
+                continue
+            good = [r['end'] for r in self.good if r['vno'] == v and r['epoch'] == len(self.starts) - 1]
+            if not good:
+                continue
+            level = ([0] + [value >> v & 1 for clock, value in levels if clock <= min(good) + 64])[-1]
+            if not level:
+                self.fail('VNO %d: interrupt low 64 clocks after its first record at line %d' % (
+                    v, self.run.line(min(good))))
+            rises = [clock for clock, value in levels if value >> v & 1]
+            falls = [clock for clock, value in levels if rises and clock > rises[0] and not value >> v & 1]
+            if falls:
+                self.fail('VNO %d: interrupt fell at line %d with no status write' % (v, self.run.line(falls[0])))
+
     # TABLE WRITES AND AXI STOP
 
     def check_code_writes(self):
@@ -944,6 +966,7 @@ def main():
     checker.check_quotas()
     checker.check_wait()
     checker.check_code_writes()
+    checker.check_interrupts()
     checker.check_axi_stop()
     outcomes = {}
     for index, options in checker.choices.items():
