@@ -856,6 +856,7 @@ class Checker:
                 if kind == 'stall':
                     start = self.run.clock(clock)
                     quiet.append((start - 100, start + value + QUIET_AFTER_HOLD))
+        disabled = {v: [] for v in self.vnos}
         for v in self.vnos:
             switches = self.ctrl_switches(v)
             enabled, since = 1, 0
@@ -864,11 +865,13 @@ class Checker:
                     since = clock
                 if not enabled and data & 1:
                     blocked[v].append((since - ENABLE_MARGIN, clock + ENABLE_MARGIN))
+                    disabled[v].append((since, clock))
                 if data & 2:
                     blocked[v].append((clock - ENABLE_MARGIN, clock + ENABLE_MARGIN))
                 enabled = data & 1
             if not enabled:
                 blocked[v].append((since - ENABLE_MARGIN, self.run.end))
+                disabled[v].append((since, self.run.end))
             for record in self.failed:
                 if record['vno'] == v:
                     restarts = [clock for clock, data in switches if data & 2 and clock > record['end']]
@@ -894,8 +897,12 @@ class Checker:
             return queue[v] > 0 and room and not inside(blocked[v], clock) and not inside(quiet, clock)
 
         for clock, _, kind, vno, desc, iterations, clocks in events:
+            # a disabled VNO flushes its queue and queues nothing
+            for v in self.vnos:
+                if inside(disabled[v], clock):
+                    queue[v] = 0
             if kind == 'end':
-                queue[vno] += 1
+                queue[vno] += 0 if inside(disabled[vno], clock) else 1
             elif kind == 'dispatch':
                 queue[vno] = max(queue[vno] - 1, 0)
                 dispatched[vno] += 1
