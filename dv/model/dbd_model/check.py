@@ -14,7 +14,7 @@ ERROR_REACH = 40000         # an error response can drop codewords whose headers
 POLL_MARGIN = 600           # page polls searched either side of a refused admission
 REQUEST_REACH = 60000       # clocks between a model header and the admission request that matches it
 SCHEDULING_GAP = 16         # clocks from one decode end to the next dispatch, at most, per dispatch
-QUIET_AFTER_HOLD = 20000    # the wait bound is not checked this long after held responses or AXI stop
+QUIET_AFTER_HOLD = 20000    # the wait bound is not checked this long after AXI stop, or held responses of the VNO
 
 # Outcomes: the drop counter (None for a record or an unmodelled reset), window opened, burst detected.
 OUTCOMES = {
@@ -851,11 +851,12 @@ class Checker:
             if data & 1:
                 stops = [when for when, d in self.writes(0x004) if when > clock and not d & 1]
                 quiet.append((clock, (stops[0] if stops else self.run.end) + QUIET_AFTER_HOLD))
+        # held responses block only their own VNO, because its ring entries are reserved ahead
         for phase in self.setup['phases']:
             for clock, kind, vno, value in phase['controls']:
-                if kind == 'stall':
+                if kind == 'stall' and vno in blocked:
                     start = self.run.clock(clock)
-                    quiet.append((start - 100, start + value + QUIET_AFTER_HOLD))
+                    blocked[vno].append((start - 100, start + value + QUIET_AFTER_HOLD))
         disabled = {v: [] for v in self.vnos}
         for v in self.vnos:
             switches = self.ctrl_switches(v)
@@ -881,15 +882,20 @@ class Checker:
         def inside(spans, clock):
             return any(low <= clock <= high for low, high in spans)
 
-        events = sorted([(c, 0, k, v, d, i, n) for c, k, v, d, i, n in self.decodes if c >= last_start])
         cons = {v: sorted((clock, data & 0xFFFF) for clock, data in self.writes(top.vno_reg(v, top.RING_CONS))
                           if clock >= last_start) for v in self.vnos}
+
+        # eligibility is looked at on every decoder event and wherever a span or the consumer index changes
+        edges = [clock for spans in list(blocked.values()) + [quiet] for span in spans for clock in span]
+        edges += [clock for writes in cons.values() for clock, _ in writes]
+        events = sorted([(c, 0, k, v, d, i, n) for c, k, v, d, i, n in self.decodes if c >= last_start]
+                        + [(c, 1, 'tick', 0, 0, 0, 0) for c in edges if last_start <= c <= self.run.end])
         queue = {v: 0 for v in self.vnos}
         dispatched = {v: 0 for v in self.vnos}
         waiting = {v: None for v in self.vnos}
         others = {v: 0 for v in self.vnos}
         in_decode = None
-        measured = worst = 0
+        measured = worst = longest = 0
 
         def eligible(v, clock):
             consumer = ([0] + [data for when, data in cons[v] if when <= clock])[-1]
@@ -912,6 +918,7 @@ class Checker:
                     measured += 1
                     limit = bound[vno] + SCHEDULING_GAP * (others[vno] + 1)
                     worst = max(worst, wait * 1.0 / limit)
+                    longest = max(longest, wait)
                     if wait > limit:
                         self.fail('VNO %d waited %d clocks for the decoder from line %d, bound %d' % (
                             vno, wait, self.run.line(waiting[vno]), limit))
@@ -927,7 +934,8 @@ class Checker:
                 elif waiting[v] is None:
                     waiting[v] = clock
                     others[v] = 0
-        self.notes.append('%d decoder waits measured, worst %.2f of the bound' % (measured, worst))
+        self.notes.append('%d decoder waits measured, longest %d clocks, worst %.3f of the bound' % (
+            measured, longest, worst))
 
 
 def assign(flexible, need):
