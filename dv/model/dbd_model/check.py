@@ -121,7 +121,7 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
 
 
 def admission_overruns(sc, detected, regions):
-    """Overruns of detected bursts as (sure, possible) sets of keys, by the estimate chain of the model."""
+    """Keys of detected bursts whose payload surely or possibly overruns, and of those whose preamble may."""
     carriers = {c.index: c for c in sc.carriers}
     chain = []
     for key, (c, w, burst, store, clock_of, _) in enumerate(detected):
