@@ -19,6 +19,8 @@ module dbd_adc_bfm #(
   // STATE
   longint unsigned line = 0;  // stimulus lines on the ports so far
   longint unsigned gap_clocks = 0;
+  longint unsigned clock_count = 0;
+  longint unsigned first_clock = 0;  // clock of the first stimulus line
   bit              done = 1'b0;
   int unsigned     errors = 0;
 
@@ -61,6 +63,8 @@ module dbd_adc_bfm #(
     $fclose(fd);
   endtask
 
+  always @(posedge clk) clock_count <= clock_count + 1;
+
   task automatic idle();
     adc_valid   <= 1'b0;
     sample_tick <= 1'b0;
@@ -90,6 +94,7 @@ module dbd_adc_bfm #(
         gap_clocks += 64'(length);
       end
       @(posedge clk);
+      if (line == 0) first_clock = clock_count;
       adc_valid   <= v[0];
       adc_i       <= i[SW-1:0];
       adc_q       <= q[SW-1:0];

@@ -21,6 +21,7 @@ module dbd_apb_bfm #(
   // KNOBS
   int unsigned lead_clocks = 1;  // clock edges before the setup phase, 0 to start in this clock
   int unsigned give_up = 200;  // access phase clocks before the task stops waiting
+  int log_fd = 0;  // when open, every access is written with its clock
 
   // STATE
   int unsigned errors = 0;
@@ -76,6 +77,7 @@ module dbd_apb_bfm #(
     end while (pready !== 1'b1);
     rdata = prdata;
     error = pslverr;
+    if (log_fd != 0) $fdisplay(log_fd, "%0d APB %0d %h %h %0d", clock_count, write, addr, write ? data : rdata, error);
     psel    <= 1'b0;
     penable <= 1'b0;
     accesses++;

@@ -154,6 +154,8 @@ module tb_top;
   int unsigned checks = 0;
   longint unsigned clock_count = 0;
   longint unsigned watchdog_limit = 0;
+  int          software_log = 0;  // APB accesses for the checks run after simulation, with +portlog
+  int unsigned poll_vno = 0;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
@@ -238,7 +240,23 @@ module tb_top;
         end
         "T": begin
           void'($fscanf(fd, "%h", a));
-          while (adc.line < a && !adc.done) @(posedge clk);
+          while (adc.line < a && !adc.done) begin
+            @(posedge clk);
+            // pages held, polled while waiting when the run is checked after simulation
+            if (software_log != 0 && clock_count % 32 == 0) begin
+              apb.read(20'h00428 + poll_vno * 20'h40, rdata);
+              poll_vno = (poll_vno + 1) % NVNO;
+            end
+          end
+        end
+        "WX": begin
+          void'($fscanf(fd, "%h %h", a, d));
+          apb.transfer(1'b1, a[19:0], d, 4'hf, rdata, error);
+        end
+        "CONSUME": begin
+          void'($fscanf(fd, "%h", a));
+          apb.read(20'h00420 + a * 20'h40, rdata);
+          apb.write(20'h00424 + a * 20'h40, {16'h0, rdata[15:0]}, 1'b0, error);
         end
         "RST": begin
           void'($fscanf(fd, "%h", a));
@@ -805,6 +823,19 @@ module tb_top;
     end
   endtask
 
+  // Every counter and ring register at the end, into the software log.
+  task automatic dump_registers(input bit drained);
+    logic [31:0] rdata;
+    $fdisplay(software_log, "%0d ADC", adc.first_clock);
+    $fdisplay(software_log, "%0d END %0d", clock_count, drained);
+    for (int v = 0; v < NVNO; v++) begin
+      for (int k = 0; k < 16; k++) apb.read(20'h00800 + v * 20'h40 + k * 4, rdata);
+      for (int offset = 'h04; offset <= 'h28; offset += 4) apb.read(20'h00400 + v * 20'h40 + offset, rdata);
+    end
+    apb.read(20'h00018, rdata);
+    $fclose(software_log);
+  endtask
+
   // SEQUENCE
   initial begin
     for (int v = 0; v < NVNO; v++) begin
@@ -820,6 +851,12 @@ module tb_top;
     load_rings();
     load_target();
     adc.load_gaps({vectors, "/adc_gaps.txt"});
+    if ($test$plusargs("portlog")) begin
+      software_log = $fopen({vectors, "/software.txt"}, "w");
+      if (software_log == 0) fail("cannot open software.txt");
+      apb.log_fd = software_log;
+      for (int v = 0; v < NVNO; v++) unchecked[v] = 1;
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -839,6 +876,7 @@ module tb_top;
       check_stats();
       check_accounting(drained);
       if (target_kind != "") report_target();
+      if (software_log != 0) dump_registers(drained);
     end
 
     checks += apb.checks;
