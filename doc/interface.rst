@@ -226,6 +226,10 @@ Carrier c has its registers at 0x100 + 0x20 c.
      - ``CAR_OVF_COUNT``
      - RO
      - [15:0] input FIFO overflows, saturating
+   * - 0x1C
+     - ``CAR_FDELAY``
+     - RW
+     - [7:0] filter delay in 2-sps samples, unsigned
 
 The meaning of each field is given with the signal of the same name in the microarchitecture note and in the datapath note.
 Software changes the fields of a carrier only while it is disabled, except EN.

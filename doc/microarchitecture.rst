@@ -66,6 +66,9 @@ Tables live in the unit that uses them and are reached over the configuration bu
    * - ``cfg_car_loop``
      - 8
      - Gardner gains, [3:0] proportional shift, [7:4] integral shift
+   * - ``cfg_car_fdelay``
+     - 8
+     - ddc and mf filter delay in 2-sps samples, added to the nominal preamble position
    * - ``cfg_vno_en``
      - 1
      - VNO enabled

@@ -318,6 +318,7 @@ module dbd_top (
   wire [           DBD_NCAR*11-1:0] cfg_car_rbase;
   wire [           DBD_NCAR*12-1:0] cfg_car_rsize;
   wire [            DBD_NCAR*8-1:0] cfg_car_loop;
+  wire [            DBD_NCAR*8-1:0] cfg_car_fdelay;
   wire [              DBD_NVNO-1:0] cfg_vno_en;
   wire [  DBD_NVNO*DBD_QUOTA_W-1:0] cfg_vno_quota;
   wire [DBD_NVNO*DBD_QUANTUM_W-1:0] cfg_vno_quantum;
@@ -438,6 +439,7 @@ module dbd_top (
       .cfg_car_rbase (cfg_car_rbase),
       .cfg_car_rsize (cfg_car_rsize),
       .cfg_car_loop  (cfg_car_loop),
+      .cfg_car_fdelay(cfg_car_fdelay),
       .cfg_det_eta   (cfg_det_eta),
       .lre_pre_cred  (lre_pre_cred),
       .lre_est_valid (lre_est_valid),
@@ -814,6 +816,7 @@ module dbd_top (
       .cfg_car_rbase   (cfg_car_rbase),
       .cfg_car_rsize   (cfg_car_rsize),
       .cfg_car_loop    (cfg_car_loop),
+      .cfg_car_fdelay  (cfg_car_fdelay),
       .cfg_vno_en      (cfg_vno_en),
       .cfg_vno_quota   (cfg_vno_quota),
       .cfg_vno_quantum (cfg_vno_quantum),

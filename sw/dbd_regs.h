@@ -50,6 +50,8 @@
 #define DBD_CAR_REGION_SIZE_SHIFT  16
 #define DBD_CAR_REGION_SIZE_MASK   (0xFFFu << 16)
 #define DBD_CAR_OVF_COUNT(c)  (DBD_CAR(c) + 0x18u)
+#define DBD_CAR_FDELAY(c)     (DBD_CAR(c) + 0x1Cu)
+#define DBD_CAR_FDELAY_MASK   0xFFu
 
 /* VNO registers, VNO v at 0x400 + 0x40 v */
 #define DBD_VNO(v)            (0x400u + 0x40u * (unsigned)(v))

@@ -37,10 +37,10 @@ Ports
      - in
      - 8 x (1, 2, 7, 5)
      - carrier fields
-   * - ``cfg_car_rbase``, ``cfg_car_rsize``, ``cfg_car_loop``
+   * - ``cfg_car_rbase``, ``cfg_car_rsize``, ``cfg_car_loop``, ``cfg_car_fdelay``
      - in
-     - 8 x (11, 12, 8)
-     - buffer region and loop shifts
+     - 8 x (11, 12, 8, 8)
+     - buffer region, loop shifts and filter delay
    * - ``cfg_det_eta``
      - in
      - 16
@@ -149,13 +149,36 @@ A queued window later produces exactly one event on ``det_evt1``: ``DETECT``, ``
 A detected burst may produce one more, ``OVERRUN`` or ``CAR_DISABLED``, if it is dropped before its PRE run (see the burst phases).
 When a carrier is disabled, its queued windows leave one by one as ``CAR_DISABLED``.
 
-With L0 = ``cfg_car_l0``, W = ``cfg_car_win`` and M the marker count, the window's nominal preamble position is ``p0 = M + 2 start``.
+With L0 = ``cfg_car_l0``, W = ``cfg_car_win``, F = ``cfg_car_fdelay`` and M the marker count, the window's nominal preamble position is ``p0 = M + 2 start + F``.
 The hypotheses are the preamble starts ``n0 = p0 + tau`` for ``tau = -2W - 1 .. 2W + 1``.
 The outer two are computed only as neighbours for the interpolation. The peak is searched over ``tau = -2W .. 2W``.
 The span is the samples ``s0 = p0 - 2W - 1`` to ``s1 = p0 + 2W + 2 L0 - 1``, which is ``2 L0 + 4W + 1`` samples.
 
-Note that p0 ignores the group delay of the down-converter, Farrow and RRC filters, so the preamble appears about ``2 tau / T`` samples after p0, with tau the filter delay in clocks given in the matched-filter note and T = ``cfg_car_cps``.
-This is 20 to 27 samples for a Farrow step of 1.0 to 2.0, so W must cover the delay plus the timing uncertainty of the burst, which takes at least 10 to 14 symbols.
+Filter delay and search half-width
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The marked sample leaves the matched filter with content older than the strobe by the group delay tau of the down-converter, Farrow and RRC filters (see the matched-filter note), so a burst planned at ``start`` appears about ``2 tau / T`` samples after ``M + 2 start``.
+We take that delay out of the search with F, and W then has to cover only what is not known in advance.
+Software sets F from the tau of a Farrow fraction of 1/2, with r = e = 0:
+
+    ``F = round(2 (8 (2^D - 1) + 1.5 2^D + 8 T) / T) = 16 + round((19 2^D - 16) / T)``
+
+with D = ``cfg_car_decim`` and T the symbol period in clocks (80 MHz over the symbol rate).
+F lies between 19 and 25 over the rates of the block, for example 20 at 16 Msym/s (D = 1), 23 at 1 Msym/s (D = 5) and 24 at 0.25 Msym/s (D = 7).
+
+The preamble of a burst that is on time then lies within ``1/2 + 3 2^D / T`` samples of p0:
+
+* 1/2 for the rounding of F,
+* ``3 2^D / T`` for the terms r, mu and e of tau, which move it by less than ``1.5 2^D`` clocks either way from the value F is computed from.
+
+A burst with a timing error of u symbols moves a further 2u samples.
+The peak must lie within ``tau = -2W .. 2W``, so the smallest legal W is
+
+    ``W_min = ceil(1/4 + 1.5 2^D / T + u)``.
+
+Because the ddc output has 2 to 4 samples per symbol, ``2^D / T`` is at most 1/2, so ``W_min = 1`` for every carrier when u = 0, and W = 0 is never legal.
+The scenario software allows u = 1/2 symbol, which gives W = 2 at every rate of the block.
+A larger W is legal up to the bound of the plan scan (see the burst time plan note), and it costs 4 engine clocks per symbol of W.
 
 Acquisition engine
 ~~~~~~~~~~~~~~~~~~
@@ -298,7 +321,7 @@ Fields are hexadecimal without prefix and separated by one space, signed fields 
 
    * - Line
      - Action
-   * - ``C car en uwsel l0 win rbase rsize loop``
+   * - ``C car en uwsel l0 win rbase rsize loop fdelay``
      - set the carrier fields
    * - ``E eta``
      - set ``cfg_det_eta``

@@ -6,6 +6,7 @@ module dbd_det_acq (
     input  wire [   8*2-1:0] cfg_car_uwsel,
     input  wire [   8*7-1:0] cfg_car_l0,
     input  wire [   8*5-1:0] cfg_car_win,
+    input  wire [   8*8-1:0] cfg_car_fdelay,
     input  wire [  8*12-1:0] cfg_car_rsize,
     input  wire [      15:0] cfg_det_eta,
     input  wire [ 4*192-1:0] uw_table,
@@ -58,17 +59,20 @@ module dbd_det_acq (
   integer c2;
 
   // SPAN OF EACH HEAD WINDOW
-  // Each carrier prepares its own head window over two clocks: the marker count and the offsets
-  // of the span from it are registered first, then each bound takes one sum. The head cannot
+  // The offsets of p0, s0 and s1 from 2 start depend on configuration only, so they are kept in
+  // registers. Each carrier then prepares its own head window over two clocks: the marker count
+  // and the offsets from it are registered first, then each bound takes one sum. The head cannot
   // leave in between, because it only leaves after the engine has taken it, which needs the span.
   reg [DBD_NCAR-1:0] prep_valid;
   reg [DBD_NCAR-1:0] prep_missed;
   reg [DBD_NCAR-1:0] go_missed;
   reg [DBD_NCAR-1:0] prep_go;
+  reg [DET_OFS_W-1:0] span_lo[0:DBD_NCAR-1];  // fdelay - 2W - 1
+  reg [DET_OFS_W-1:0] span_hi[0:DBD_NCAR-1];  // fdelay + 2W + 2 L0 - 1
   reg [DBD_CNT_W-1:0] prep_mark[0:DBD_NCAR-1];
-  reg [DBD_CNT_W-1:0] prep_start2[0:DBD_NCAR-1];  // 2 start
-  reg [DBD_CNT_W-1:0] prep_ofs0[0:DBD_NCAR-1];  // 2 start - 2W - 1
-  reg [DBD_CNT_W-1:0] prep_ofs1[0:DBD_NCAR-1];  // 2 start + 2W + 2 L0 - 1
+  reg [DBD_CNT_W-1:0] prep_ofs[0:DBD_NCAR-1];  // 2 start + fdelay
+  reg [DBD_CNT_W-1:0] prep_ofs0[0:DBD_NCAR-1];  // 2 start + fdelay - 2W - 1
+  reg [DBD_CNT_W-1:0] prep_ofs1[0:DBD_NCAR-1];  // 2 start + fdelay + 2W + 2 L0 - 1
   reg [DBD_CNT_W-1:0] prep_p0[0:DBD_NCAR-1];
   reg [DBD_CNT_W-1:0] prep_s0[0:DBD_NCAR-1];
   reg [DBD_CNT_W-1:0] prep_s1[0:DBD_NCAR-1];
@@ -80,10 +84,24 @@ module dbd_det_acq (
       wire [DBD_SFN_W-1:0] head_sfn = head_entry[gp*DET_WENTRY_W+DET_WE_SFN+:DBD_SFN_W];
       wire [DBD_CAR_W+DBD_SFN_W-1:0] mark_index = {CAR, head_sfn};
       wire head_missed = mark_missed[mark_index];
-      wire [DBD_CNT_W-1:0] span_win2 = {26'd0, cfg_car_win[gp*DBD_WIN_W+:DBD_WIN_W], 1'b0};
-      wire [DBD_CNT_W-1:0] span_l02 = {24'd0, cfg_car_l0[gp*DBD_L0_W+:DBD_L0_W], 1'b0};
+      wire [DET_OFS_W-1:0] fdelay = {
+        {(DET_OFS_W - DET_FDELAY_W) {1'b0}}, cfg_car_fdelay[gp*DET_FDELAY_W+:DET_FDELAY_W]
+      };
+      wire [DET_OFS_W-1:0] win2 = {
+        {(DET_OFS_W - DBD_WIN_W - 1) {1'b0}}, cfg_car_win[gp*DBD_WIN_W+:DBD_WIN_W], 1'b0
+      };
+      wire [DET_OFS_W-1:0] reach = {
+        {(DET_OFS_W - DBD_L0_W - 1) {1'b0}}, cfg_car_l0[gp*DBD_L0_W+:DBD_L0_W], 1'b0
+      } + win2;
       wire [DBD_CNT_W-1:0] start2 = {
-        7'd0, head_entry[gp*DET_WENTRY_W+DET_WE_START+:DBD_START_W], 1'b0
+        {(DBD_CNT_W - DBD_START_W - 1) {1'b0}},
+        head_entry[gp*DET_WENTRY_W+DET_WE_START+:DBD_START_W],
+        1'b0
+      };
+      wire [DBD_CNT_W-1:0] lo_ext = {{(DBD_CNT_W - DET_OFS_W) {span_lo[gp][DET_OFS_W-1]}}, span_lo[gp]};
+      wire [DBD_CNT_W-1:0] hi_ext = {{(DBD_CNT_W - DET_OFS_W) {1'b0}}, span_hi[gp]};
+      wire [DBD_CNT_W-1:0] fdelay_ext = {
+        {(DBD_CNT_W - DET_FDELAY_W) {1'b0}}, cfg_car_fdelay[gp*DET_FDELAY_W+:DET_FDELAY_W]
       };
 
       // A disabled carrier's head leaves without its marker, because it is dropped unread, and so
@@ -106,13 +124,20 @@ module dbd_det_acq (
         end
       end
 
+      // The fields change only while the carrier is disabled, and a window is queued only while it
+      // is enabled, so the registered offsets are always current for a head.
       always @(posedge clk) begin
-        prep_mark[gp]   <= mark_count[mark_index*DBD_CNT_W+:DBD_CNT_W];
-        prep_start2[gp] <= start2;
-        prep_ofs0[gp]   <= start2 - span_win2 - 1'b1;
-        prep_ofs1[gp]   <= start2 + span_win2 + span_l02 - 1'b1;
+        span_lo[gp] <= fdelay + ~win2;
+        span_hi[gp] <= fdelay + reach - 1'b1;
+      end
+
+      always @(posedge clk) begin
+        prep_mark[gp] <= mark_count[mark_index*DBD_CNT_W+:DBD_CNT_W];
+        prep_ofs[gp]  <= start2 + fdelay_ext;
+        prep_ofs0[gp] <= start2 + lo_ext;
+        prep_ofs1[gp] <= start2 + hi_ext;
         if (prep_go[gp]) begin
-          prep_p0[gp] <= prep_mark[gp] + prep_start2[gp];
+          prep_p0[gp] <= prep_mark[gp] + prep_ofs[gp];
           prep_s0[gp] <= prep_mark[gp] + prep_ofs0[gp];
           prep_s1[gp] <= prep_mark[gp] + prep_ofs1[gp];
         end

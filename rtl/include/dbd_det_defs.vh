@@ -32,6 +32,8 @@ localparam DET_G_W        = 50;    // C and P squared at full width
 localparam DET_TAU_W      = 10;    // signed hypothesis offset
 localparam DET_DELTA_W    = 9;     // signed fraction, -128 .. 128
 localparam DET_DIV_W      = 54;
+localparam DET_FDELAY_W   = 8;     // filter delay in samples
+localparam DET_OFS_W      = 10;    // signed span offsets from 2 start
 
 // SYMBOL TIMING
 localparam DET_POS_W      = 48;    // 2^-16 sample

@@ -29,6 +29,7 @@ localparam OUT_CAR_CPS        = 3'd3;
 localparam OUT_CAR_DUEOFS     = 3'd4;
 localparam OUT_CAR_REGION     = 3'd5;
 localparam OUT_CAR_OVF_COUNT  = 3'd6;
+localparam OUT_CAR_FDELAY     = 3'd7;
 
 // VNO REGISTER WORDS (offset / 4)
 localparam OUT_VNO_CTRL       = 4'd0;
@@ -57,6 +58,7 @@ localparam OUT_CNT_CLOCKS     = 13;
 localparam OUT_CNT_ITERS      = 14;
 localparam OUT_CNT_OOO        = 15;
 localparam OUT_OVF_W          = 16;
+localparam OUT_FDELAY_W       = 8;     // carrier filter delay in 2-sps samples
 
 // APB STATES AND TABLE TIMEOUT
 localparam OUT_APB_W          = 2;

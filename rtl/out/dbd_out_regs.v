@@ -21,6 +21,7 @@ module dbd_out_regs (
     cfg_car_rbase,
     cfg_car_rsize,
     cfg_car_loop,
+    cfg_car_fdelay,
     cfg_vno_en,
     cfg_vno_quota,
     cfg_vno_quantum,
@@ -77,6 +78,7 @@ module dbd_out_regs (
   output reg [DBD_NCAR*11-1:0] cfg_car_rbase;
   output reg [DBD_NCAR*12-1:0] cfg_car_rsize;
   output reg [DBD_NCAR*8-1:0] cfg_car_loop;
+  output reg [DBD_NCAR*OUT_FDELAY_W-1:0] cfg_car_fdelay;
   output reg [DBD_NVNO-1:0] cfg_vno_en;
   output reg [DBD_NVNO*DBD_QUOTA_W-1:0] cfg_vno_quota;
   output reg [DBD_NVNO*DBD_QUANTUM_W-1:0] cfg_vno_quantum;
@@ -195,6 +197,9 @@ module dbd_out_regs (
           reg_rdata = {16'd0, ovf_count[car_sel]};
           reg_err   = reg_write;
         end
+        OUT_CAR_FDELAY: begin
+          reg_rdata = {{(32 - OUT_FDELAY_W) {1'b0}}, cfg_car_fdelay[car_sel*OUT_FDELAY_W+:OUT_FDELAY_W]};
+        end
         default: reg_err = 1'b1;
       endcase
     end else if (in_vno) begin
@@ -263,6 +268,7 @@ module dbd_out_regs (
       cfg_car_rbase   <= {(DBD_NCAR * 11) {1'b0}};
       cfg_car_rsize   <= {(DBD_NCAR * 12) {1'b0}};
       cfg_car_loop    <= {(DBD_NCAR * 8) {1'b0}};
+      cfg_car_fdelay  <= {(DBD_NCAR * OUT_FDELAY_W) {1'b0}};
       cfg_vno_en      <= {DBD_NVNO{1'b0}};
       cfg_vno_quota   <= {(DBD_NVNO * DBD_QUOTA_W) {1'b0}};
       cfg_vno_quantum <= {(DBD_NVNO * DBD_QUANTUM_W) {1'b0}};
@@ -313,6 +319,7 @@ module dbd_out_regs (
               cfg_car_rbase[i*11+:11] <= reg_wdata[10:0];
               cfg_car_rsize[i*12+:12] <= reg_wdata[27:16];
             end
+            OUT_CAR_FDELAY: cfg_car_fdelay[i*OUT_FDELAY_W+:OUT_FDELAY_W] <= reg_wdata[OUT_FDELAY_W-1:0];
             default: ;
           endcase
         end

@@ -97,6 +97,11 @@ class Acquisition:
     t: list = field(default_factory=list)
 
 
+def nominal_position(marker, start, fdelay):
+    """p0 of a window: its marker count, two samples per symbol of start, and the carrier's filter delay."""
+    return marker + 2 * start + fdelay
+
+
 def span(p0, l0, win):
     """First and last sample the engine reads for a window at p0."""
     return p0 - 2 * win - 1, p0 + 2 * win + 2 * l0 - 1

@@ -42,6 +42,7 @@ def region(number, word):
 
 
 CAR_CTRL, CAR_NCO, CAR_MFSTEP, CAR_CPS, CAR_DUEOFS, CAR_REGION = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
+CAR_FDELAY = 0x1C
 VNO_CTRL, VNO_STATUS, VNO_IRQ_MASK, VNO_QUOTA, VNO_QUANTUM, VNO_ICAP = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
 RING_BASE, RING_CFG, RING_PROD, RING_CONS, VNO_PAGES = 0x18, 0x1C, 0x20, 0x24, 0x28
 
@@ -156,7 +157,19 @@ def uw_words(table):
 
 def car_ctrl(car, en):
     return fx.pack([(0, 1, en), (1, 3, car.decim()), (4, 2, car.rolloff), (6, 2, car.uwsel),
-                    (8, 7, car.l0), (16, 5, car.win), (24, 8, car.loop)])
+                    (8, 7, car.l0), (16, 5, search_halfwidth(car)), (24, 8, car.loop)])
+
+
+def filter_delay_samples(car):
+    """CAR_FDELAY: the ddc and mf group delay at a Farrow fraction of 1/2, in 2-sps samples, rounded."""
+    cps = car.clocks_per_symbol
+    return int(round(2 * mf.filter_delay(car.decim(), cps, mu=0.5) / cps))
+
+
+def search_halfwidth(car, uncertainty=0.5):
+    """W: the smallest that covers the spread of the filter delay and a burst timing error of uncertainty symbols."""
+    spread = 0.5 + 3 * (1 << car.decim()) / car.clocks_per_symbol
+    return int(np.ceil(spread / 2 + uncertainty))
 
 
 def pipeline_delay(car):
@@ -165,12 +178,12 @@ def pipeline_delay(car):
     decim = car.decim()
     entries = mf.entries_needed(car.rate)
     latency = 6 + 6 * decim + mf.PIPE_LATENCY + mf.max_gap(entries)
-    return int(round(mf.filter_delay(decim, cps, mu=0.5) + latency - car.win * cps))
+    return int(round(mf.filter_delay(decim, cps, mu=0.5) + latency - search_halfwidth(car) * cps))
 
 
 def region_sizes(carriers):
     """Sample buffer regions: the longest window span plus a share by symbol rate."""
-    floor_words = {c.index: (2 * c.l0 + 4 * c.win + 1) // 4 + 2 for c in carriers}
+    floor_words = {c.index: (2 * c.l0 + 4 * search_halfwidth(c) + 1) // 4 + 2 for c in carriers}
     spare = 2048 - sum(floor_words.values())
     total = sum(c.rate for c in carriers)
     sizes = {}
@@ -276,6 +289,7 @@ def configure(sc, phase, script, plan_model, uw_table, code_table):
         script.write(car_reg(c, CAR_DUEOFS), pipeline_delay(car) & 0xFFFFFF)
         base, size = regions[c]
         script.write(car_reg(c, CAR_REGION), base | (size << 16))
+        script.write(car_reg(c, CAR_FDELAY), filter_delay_samples(car))
         plan_model.set_carrier(c, 1, car.cps(), pipeline_delay(car))
 
     # VNOs, plan regions and the first plan in bank 1
@@ -764,8 +778,9 @@ def admission_overruns(sc, detected, regions):
             return clock_of(newer + 1) if newer + 1 < store.count else None
 
         payload_lost = overwritten((burst.track.pos >> 16) - 2)
-        span_end = clock_of(det.span(burst.acq.n_det - burst.acq.tau, l0, car.win)[1] + 1)
-        engine = 2 * l0 + 4 * car.win + 30
+        win = search_halfwidth(car)
+        span_end = clock_of(det.span(burst.acq.n_det - burst.acq.tau, l0, win)[1] + 1)
+        engine = 2 * l0 + 4 * win + 30
         collect_lost = overwritten((burst.acq.pos0 >> 16) - 2)
         if collect_lost is not None and collect_lost < span_end + engine + TIMING_MARGIN:
             raise ValueError('carrier %d slot %d: the preamble may be overwritten before it is collected' % (c, w.slot))
@@ -794,6 +809,8 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
     detected = []
     for c, windows in per_carrier.items():
         car = carriers[c]
+        win = search_halfwidth(car)
+        fdelay = filter_delay_samples(car)
         store, markers, clock_of = front[c]
         end_previous = None
         queued = []               # earliest clock at which each queued window leaves
@@ -807,8 +824,8 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
                     back.count(w.vno, records.EVT_DROP['carrier_disabled'])
                     outcomes.append((w, 'carrier_disabled'))
                     continue
-            p0 = markers[w.sfn] + 2 * w.start
-            s0 = p0 - 2 * car.win - 1
+            p0 = det.nominal_position(markers[w.sfn], w.start, fdelay)
+            s0 = p0 - 2 * win - 1
 
             # a window that meets a full queue is refused on arrival
             arrival = w.strobe_clock + max(w.due, 1) + 1
@@ -820,16 +837,16 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
                 outcomes.append((w, 'plan_conflict'))
                 continue
             back.count(w.vno, records.EVT_WINDOW)
-            queued.append(max([arrival, clock_of(det.span(p0, car.l0, car.win)[1] + 1)] + queued[-1:]))
+            queued.append(max([arrival, clock_of(det.span(p0, car.l0, win)[1] + 1)] + queued[-1:]))
             if end_previous is not None and s0 < end_previous:
                 back.count(w.vno, records.EVT_DROP['plan_conflict'])
                 outcomes.append((w, 'plan_conflict'))
                 continue
-            if det.span(p0, car.l0, car.win)[0] < 0:
+            if det.span(p0, car.l0, win)[0] < 0:
                 back.count(w.vno, records.EVT_DROP['overrun'])
                 outcomes.append((w, 'overrun'))
                 continue
-            acq = det.acquire(store.ri, store.rq, p0, car.l0, car.win, uw_table[car.uwsel], sc.eta)
+            acq = det.acquire(store.ri, store.rq, p0, car.l0, win, uw_table[car.uwsel], sc.eta)
             if not acq.detect:
                 back.count(w.vno, records.EVT_DROP['no_detect'])
                 outcomes.append((w, 'no_detect'))

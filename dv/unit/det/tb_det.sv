@@ -40,6 +40,7 @@ module tb_det;
   logic [8*11-1:0] cfg_car_rbase = '0;
   logic [8*12-1:0] cfg_car_rsize = '0;
   logic [8*8-1:0] cfg_car_loop = '0;
+  logic [8*8-1:0] cfg_car_fdelay = '0;
   logic [15:0] cfg_det_eta = '0;
   logic lre_pre_cred = 1'b0;
   logic lre_est_valid = 1'b0;
@@ -409,7 +410,7 @@ module tb_det;
     int fd;
     string line;
     byte op;
-    int unsigned a, b, c, d, e, f, g, h;
+    int unsigned a, b, c, d, e, f, g, h, k;
     longint unsigned t;
     fd = open_vec("det_stim.txt");
     while ($fgets(
@@ -420,7 +421,9 @@ module tb_det;
       line = line.substr(2, line.len() - 1);
       case (op)
         "C": begin
-          void'($sscanf(line, "%h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h));
+          if ($sscanf(line, "%h %h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h, k) != 9) begin
+            $fatal(1, "FAIL det: carrier line without its nine fields: %s", line);
+          end
           @(negedge clk);
           cfg_car_en[a] = b[0];
           cfg_car_uwsel[a*2+:2] = c[1:0];
@@ -429,6 +432,7 @@ module tb_det;
           cfg_car_rbase[a*11+:11] = f[10:0];
           cfg_car_rsize[a*12+:12] = g[11:0];
           cfg_car_loop[a*8+:8] = h[7:0];
+          cfg_car_fdelay[a*8+:8] = k[7:0];
         end
         "E": begin
           void'($sscanf(line, "%h", a));

@@ -36,6 +36,7 @@ class Lane:
     disable_at: int = 0  # clock the carrier is disabled after this epoch, 0 for never
     jump_at: int = 0     # first sample whose count jumps by jump, see det.Samples
     jump: int = 0
+    fdelay: int = 0      # CAR_FDELAY, filter delay in samples
 
 
 @dataclass
@@ -57,6 +58,7 @@ class Plan:
     duplicate: bool = False
     sfn: int = 1
     issue: int = 0       # sample count the window is issued at, 0 for the usual lead
+    start: int = None    # window start in symbols, None to derive it from the preamble position
 
 
 # SIGNAL
@@ -100,6 +102,12 @@ def lane_signal(rng, lane, count, uw_table):
 
 
 # CASES
+
+def narrow_spread(rate):
+    """Largest distance in samples of a preamble from p0 when the burst itself is on time."""
+    decim = gen.Carrier(0, rate, 0.0).decim()
+    return 0.5 + 3 * (1 << decim) * rate / CLOCK_HZ
+
 
 def directed(seed_name, rng):
     """Lanes and sample count of the directed cases, None for the others."""
@@ -168,6 +176,21 @@ def directed(seed_name, rng):
         lane.bursts = [Plan(5, 4, 0, 300.5, 0, MC_QPSK, present=False, issue=200),
                        Plan(5, 6, 1, 1700.3, 1, MC_QPSK, sfn=2)]
         return [lane], int(lane.bursts[-1].at) + 2000
+    if seed_name in ('narrow_window_slow', 'narrow_window_fast'):
+        # W = 1, the smallest legal, with each preamble placed off p0 by up to the spread of the filter delay
+        slow = seed_name == 'narrow_window_slow'
+        rate = 0.25e6 if slow else 16e6
+        lane = Lane(6 if slow else 3, CLOCK_HZ / (2 * rate), 32 if slow else 64, 1, 2 if slow else 1, 0,
+                    128 if slow else 1024, 0x98 if slow else 0xB8, 6000, fdelay=24 if slow else 20, markers={1: 13})
+        reach = narrow_spread(rate)
+        offsets = [-reach, reach] + [float(rng.uniform(-reach, reach)) for _ in range(1 if slow else 4)]
+        start = 12
+        for slot, offset in enumerate(offsets):
+            at = det.nominal_position(lane.markers[1], start, lane.fdelay) + offset
+            lane.bursts.append(Plan(lane.car, 2, slot, at, 0, MC_QPSK, start=start,
+                                    freq=float(rng.uniform(-0.002, 0.002))))
+            start += lane.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK) + 10
+        return [lane], int(lane.bursts[-1].at) + 2 * (lane.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 200
     if seed_name == 'before_first':
         lane = Lane(1, CLOCK_HZ / (2 * 0.25e6), 32, 16, 2, 0, 128, 0x98, 6000, markers={1: 13})
         at = 29.3
@@ -207,7 +230,7 @@ def case(seed_name, rng):
         win = int(rng.integers(2, 12))
         lane = Lane(int(car), int(rng.choice([2, 3, 4, 6])), l0, win, int(rng.integers(0, 4)), base, 500,
                     int(0x80 + 16 * rng.integers(2, 5) + rng.integers(6, 10)), float(rng.uniform(3000, 9000)),
-                    float(rng.uniform(12, 30)))
+                    float(rng.uniform(12, 30)), fdelay=20 + 3 * int(car) % 8)
         base += 520
         at = 300.0 + rng.uniform(0, 40)
         for slot in range(int(rng.integers(2, 5))):
@@ -226,8 +249,11 @@ def case(seed_name, rng):
 def window_start(lane, burst):
     """The window's start in symbols from its superframe marker, and its nominal preamble position."""
     marker = lane.markers.get(burst.sfn, 0)
-    start = int(round((burst.at - marker) / 2.0)) + burst.start_error
-    return start, marker + 2 * start
+    if burst.start is None:
+        start = int(round((burst.at - marker - lane.fdelay) / 2.0)) + burst.start_error
+    else:
+        start = burst.start
+    return start, det.nominal_position(marker, start, lane.fdelay)
 
 
 def build(seed_name):
@@ -262,8 +288,8 @@ def build(seed_name):
     emit('E %04x' % eta)
 
     def car_line(lane, enable):
-        return 'C %x %x %x %02x %02x %03x %03x %02x' % (lane.car, enable, lane.uwsel, lane.l0, lane.win, lane.rbase,
-                                                        lane.rsize, lane.loop)
+        return 'C %x %x %x %02x %02x %03x %03x %02x %02x' % (lane.car, enable, lane.uwsel, lane.l0, lane.win,
+                                                             lane.rbase, lane.rsize, lane.loop, lane.fdelay)
 
     # a carrier's later epochs are enabled in mid-stream, after a disable of at least 300 clocks
     enabled_at, disabled_at = {}, {}
@@ -273,7 +299,7 @@ def build(seed_name):
         emit(car_line(lane, int(lane.enable_at == 0)))
         if lane.enable_at == 0:
             enabled_at[key] = clock
-    emit('C 7 0 0 40 04 700 040 88')
+    emit('C 7 0 0 40 04 700 040 88 00')
     sftime = int(rng.integers(0, 1 << 47))
     start_clock = clock
     emit('S 1 %012x' % sftime)
@@ -553,6 +579,16 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
         require(sorted((port, code) for port, vno, code in events if vno == missed.vno)
                 == [(0, det.EVT_WINDOW), (1, det.EVT_CAR_DISABLED)], 'only WINDOW and CAR_DISABLED for it')
         require(outcomes[id(kept)][:2] == (det.EVT_DETECT, det.END_DONE), 'the window behind it detects and completes')
+    elif seed_name in ('narrow_window_slow', 'narrow_window_fast'):
+        lane = lanes[0]
+        reach = narrow_spread(CLOCK_HZ / (2 * lane.period))
+        offsets = [b.at - window_start(lane, b)[1] for b in lane.bursts]
+        require(lane.win == 1 and min(offsets) <= -reach + 1e-9 and max(offsets) >= reach - 1e-9
+                and 2 * lane.win >= reach, 'W = 1 covers preambles at both ends of the spread')
+        require(all(outcomes[id(b)][:2] == (det.EVT_DETECT, det.END_DONE) for b in lane.bursts), 'all bursts done')
+        for burst in lane.bursts:
+            acq = outcomes[id(burst)][2]
+            require(abs(acq.n_det + acq.delta / 256.0 - burst.at) < 1.0, 'burst %d found at its preamble' % burst.slot)
     elif seed_name == 'before_first':
         lane = lanes[0]
         first, second = lane.bursts
