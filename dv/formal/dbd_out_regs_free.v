@@ -21,6 +21,7 @@ module dbd_out_regs (
     cfg_car_rbase,
     cfg_car_rsize,
     cfg_car_loop,
+    cfg_car_fdelay,
     cfg_vno_en,
     cfg_vno_quota,
     cfg_vno_quantum,
@@ -75,6 +76,7 @@ module dbd_out_regs (
   output wire [DBD_NCAR*11-1:0] cfg_car_rbase;
   output wire [DBD_NCAR*12-1:0] cfg_car_rsize;
   output wire [DBD_NCAR*8-1:0] cfg_car_loop;
+  output wire [DBD_NCAR*OUT_FDELAY_W-1:0] cfg_car_fdelay;
   output wire [DBD_NVNO-1:0] cfg_vno_en;
   output wire [DBD_NVNO*DBD_QUOTA_W-1:0] cfg_vno_quota;
   output wire [DBD_NVNO*DBD_QUANTUM_W-1:0] cfg_vno_quantum;

@@ -319,7 +319,9 @@ module dbd_out_regs (
               cfg_car_rbase[i*11+:11] <= reg_wdata[10:0];
               cfg_car_rsize[i*12+:12] <= reg_wdata[27:16];
             end
-            OUT_CAR_FDELAY: cfg_car_fdelay[i*OUT_FDELAY_W+:OUT_FDELAY_W] <= reg_wdata[OUT_FDELAY_W-1:0];
+            OUT_CAR_FDELAY: begin
+              cfg_car_fdelay[i*OUT_FDELAY_W+:OUT_FDELAY_W] <= reg_wdata[OUT_FDELAY_W-1:0];
+            end
             default: ;
           endcase
         end

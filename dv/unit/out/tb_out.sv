@@ -60,6 +60,7 @@ module tb_out;
   logic [87:0] cfg_car_rbase;
   logic [95:0] cfg_car_rsize;
   logic [63:0] cfg_car_loop;
+  logic [63:0] cfg_car_fdelay;
   logic [7:0] cfg_vno_en;
   logic [55:0] cfg_vno_quota;
   logic [159:0] cfg_vno_quantum;
@@ -540,6 +541,9 @@ module tb_out;
     wr(20'h00100 + 3 * 32 + 8'h14, {4'd0, 12'd300, 5'd0, 11'd1000});
     if (cfg_car_rbase[3*11+:11] != 1000 || cfg_car_rsize[3*12+:12] != 300) fail("carrier region");
     wr(20'h00100 + 3 * 32 + 8'h18, 32'h1, 1);
+    wr(20'h00100 + 3 * 32 + 8'h1C, 32'h0000_0117);
+    rd_check(20'h00100 + 3 * 32 + 8'h1C, 32'h0000_0017);
+    if (cfg_car_fdelay[3*8+:8] != 8'h17) fail("cfg_car_fdelay");
     // VNO 5
     wr(vreg(5, 8'h14), 32'h0);
     rd_check(vreg(5, 8'h14), 32'h0);
