@@ -215,3 +215,203 @@ bind dbd_det dbd_det_sva u_det_sva (
     .acq_car       (acq_car),
     .acq_word      (acq_word)
 );
+
+// PIPELINE VALIDS
+// A stage valid is asserted only in the clock after the valid of the stage before it.
+module dbd_det_corr_sva #(
+    parameter STAGES = 14
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              in_valid,
+    input logic              r_valid,
+    input logic [STAGES-1:0] valid_pipe,
+    input logic              out_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_input_stage :
+  assert property (r_valid |-> $past(in_valid));
+  a_first_stage :
+  assert property (valid_pipe[0] |-> $past(r_valid));
+  a_output_stage :
+  assert property (out_valid |-> $past(valid_pipe[STAGES-1]));
+
+  genvar s;
+  generate
+    for (s = 1; s < STAGES; s++) begin : g_stage
+      a_stage :
+      assert property (valid_pipe[s] |-> $past(valid_pipe[s-1]));
+    end
+  endgenerate
+
+endmodule
+
+bind dbd_det_corr dbd_det_corr_sva #(
+    .STAGES(STAGES)
+) u_corr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .r_valid   (r_valid),
+    .valid_pipe(valid_pipe),
+    .out_valid (out_valid)
+);
+
+module dbd_det_interp_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic s_valid,
+    input logic a_valid,
+    input logic b_valid,
+    input logic out_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_coef_stage :
+  assert property (s_valid |-> $past(in_valid));
+  a_product_stage :
+  assert property (a_valid |-> $past(s_valid));
+  a_sum_stage :
+  assert property (b_valid |-> $past(a_valid));
+  a_output_stage :
+  assert property (out_valid |-> $past(b_valid));
+
+endmodule
+
+bind dbd_det_interp dbd_det_interp_sva u_interp_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .s_valid  (s_valid),
+    .a_valid  (a_valid),
+    .b_valid  (b_valid),
+    .out_valid(out_valid)
+);
+
+module dbd_det_sym_sva #(
+    parameter DEPTH = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             iss_valid,
+    input logic [DEPTH-1:0] side_valid,
+    input logic             det_sym_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_first_stage :
+  assert property (side_valid[0] |-> $past(iss_valid));
+  a_output_stage :
+  assert property (det_sym_valid |-> $past(side_valid[DEPTH-1]));
+
+  genvar s;
+  generate
+    for (s = 1; s < DEPTH; s++) begin : g_stage
+      a_stage :
+      assert property (side_valid[s] |-> $past(side_valid[s-1]));
+    end
+  endgenerate
+
+endmodule
+
+bind dbd_det_sym dbd_det_sym_sva #(
+    .DEPTH(DEPTH)
+) u_sym_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .iss_valid    (iss_valid),
+    .side_valid   (side_valid),
+    .det_sym_valid(det_sym_valid)
+);
+
+module dbd_det_gardner_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic in_loop,
+    input logic g1_valid,
+    input logic g2_valid,
+    input logic g3_valid,
+    input logic g4_valid,
+    input logic g5_valid,
+    input logic g6_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_difference_stage :
+  assert property (g1_valid |-> $past(in_valid && in_loop));
+  a_product_stage :
+  assert property (g2_valid |-> $past(g1_valid));
+  a_error_stage :
+  assert property (g3_valid |-> $past(g2_valid));
+  a_terms_stage :
+  assert property (g4_valid |-> $past(g3_valid));
+  a_integrator_stage :
+  assert property (g5_valid |-> $past(g4_valid));
+  a_output_stage :
+  assert property (g6_valid |-> $past(g5_valid));
+
+endmodule
+
+bind dbd_det_gardner dbd_det_gardner_sva u_gardner_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(in_valid),
+    .in_loop (in_loop),
+    .g1_valid(g1_valid),
+    .g2_valid(g2_valid),
+    .g3_valid(g3_valid),
+    .g4_valid(g4_valid),
+    .g5_valid(g5_valid),
+    .g6_valid(g6_valid)
+);
+
+// POSITION STEP
+// The increment of the upper position bits is registered a clock ahead of a step, so a carrier's
+// position must not change in the clock before its step.
+module dbd_det_ctx_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] step_hot,
+    input logic [255:0] pos_int
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STEP AFTER A SETTLED POSITION
+  genvar g;
+  generate
+    for (g = 0; g < 8; g++) begin : g_car
+      a_step_after_settled :
+      assert property (step_hot[g] |-> $stable(pos_int[32*g+:32]));
+    end
+  endgenerate
+
+endmodule
+
+bind dbd_det_ctx dbd_det_ctx_sva u_ctx_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .step_hot(step_hot),
+    .pos_int (pos_int)
+);
