@@ -94,8 +94,8 @@ module dbd_det (
   endgenerate
 
   wire       cfg_start = cfg_det_valid && !det_cfg_ready;
-  wire       cfg_hit = (cfg_addr[13:5] == 9'd0) && (cfg_addr[2:0] < DET_UW_WORDS);
-  wire [4:0] cfg_index = cfg_addr[4:3] * DET_UW_WORDS + {2'd0, cfg_addr[2:0]};
+  wire       cfg_hit = (cfg_addr[13:5] == 9'd0) && (cfg_addr[2:0] < DET_UW_WORDS[2:0]);
+  wire [4:0] cfg_index = {3'd0, cfg_addr[4:3]} * DET_UW_WORDS[4:0] + {2'd0, cfg_addr[2:0]};
 
   always @(posedge clk) begin
     if (cfg_start && cfg_write && cfg_hit) begin
@@ -223,42 +223,42 @@ module dbd_det (
   wire                    acq_evt_ack;
 
   dbd_det_acq u_acq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg_car_en   (cfg_car_en),
-      .cfg_car_uwsel(cfg_car_uwsel),
-      .cfg_car_l0   (cfg_car_l0),
-      .cfg_car_win  (cfg_car_win),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_car_en    (cfg_car_en),
+      .cfg_car_uwsel (cfg_car_uwsel),
+      .cfg_car_l0    (cfg_car_l0),
+      .cfg_car_win   (cfg_car_win),
       .cfg_car_fdelay(cfg_car_fdelay),
-      .cfg_car_rsize(cfg_car_rsize),
-      .cfg_det_eta  (cfg_det_eta),
-      .uw_table     (uw_table),
-      .head_valid   (head_valid),
-      .head_entry   (head_entry),
-      .pop_valid    (pop_valid),
-      .pop_car      (pop_car),
-      .mark_valid   (mark_valid),
-      .mark_count   (mark_count),
-      .mark_missed  (mark_missed),
-      .buf_nw       (buf_nw),
-      .buf_filled   (buf_filled),
-      .acq_req      (acq_req),
-      .acq_car      (acq_car),
-      .acq_word     (acq_word),
-      .acq_hot      (acq_hot),
-      .acq_gnt      (acq_gnt),
-      .acq_ovr      (acq_ovr),
-      .buf_rdata    (buf_rdata),
-      .slot_full    (slot_full),
-      .slot_write   (slot_write),
-      .slot_car     (slot_car),
-      .slot_entry   (slot_entry),
-      .slot_timing  (slot_timing),
-      .slot_pos     (slot_pos),
-      .evt_req      (acq_evt_req),
-      .evt_vno      (acq_evt_vno),
-      .evt_code     (acq_evt_code),
-      .evt_ack      (acq_evt_ack)
+      .cfg_car_rsize (cfg_car_rsize),
+      .cfg_det_eta   (cfg_det_eta),
+      .uw_table      (uw_table),
+      .head_valid    (head_valid),
+      .head_entry    (head_entry),
+      .pop_valid     (pop_valid),
+      .pop_car       (pop_car),
+      .mark_valid    (mark_valid),
+      .mark_count    (mark_count),
+      .mark_missed   (mark_missed),
+      .buf_nw        (buf_nw),
+      .buf_filled    (buf_filled),
+      .acq_req       (acq_req),
+      .acq_car       (acq_car),
+      .acq_word      (acq_word),
+      .acq_hot       (acq_hot),
+      .acq_gnt       (acq_gnt),
+      .acq_ovr       (acq_ovr),
+      .buf_rdata     (buf_rdata),
+      .slot_full     (slot_full),
+      .slot_write    (slot_write),
+      .slot_car      (slot_car),
+      .slot_entry    (slot_entry),
+      .slot_timing   (slot_timing),
+      .slot_pos      (slot_pos),
+      .evt_req       (acq_evt_req),
+      .evt_vno       (acq_evt_vno),
+      .evt_code      (acq_evt_code),
+      .evt_ack       (acq_evt_ack)
   );
 
   // SAMPLE WINDOWS

@@ -58,6 +58,34 @@ module dbd_det_acq (
   integer kt;
   integer c2;
 
+  // PER-CARRIER VIEWS OF THE FLAT INPUTS
+  wire [DET_UW_BITS-1:0] uw_of[0:3];
+  wire [DBD_CNT_W-1:0] mark_of[0:DBD_NCAR*4-1];
+  wire [DBD_UWSEL_W-1:0] uwsel_of[0:DBD_NCAR-1];
+  wire [DBD_L0_W-1:0] l0_of[0:DBD_NCAR-1];
+  wire [DBD_WIN_W-1:0] win_of[0:DBD_NCAR-1];
+  wire [DET_WENTRY_W-1:0] entry_of[0:DBD_NCAR-1];
+  wire [DET_WIDX_W-1:0] nw_of[0:DBD_NCAR-1];
+  wire [DET_RSIZE_W-1:0] rsize_of[0:DBD_NCAR-1];
+
+  genvar gv;
+  generate
+    for (gv = 0; gv < DBD_NCAR * 4; gv = gv + 1) begin : g_mark_view
+      assign mark_of[gv] = mark_count[gv*DBD_CNT_W+:DBD_CNT_W];
+    end
+    for (gv = 0; gv < 4; gv = gv + 1) begin : g_uw_view
+      assign uw_of[gv] = uw_table[gv*DET_UW_BITS+:DET_UW_BITS];
+    end
+    for (gv = 0; gv < DBD_NCAR; gv = gv + 1) begin : g_car_view
+      assign uwsel_of[gv] = cfg_car_uwsel[gv*DBD_UWSEL_W+:DBD_UWSEL_W];
+      assign l0_of[gv]    = cfg_car_l0[gv*DBD_L0_W+:DBD_L0_W];
+      assign win_of[gv]   = cfg_car_win[gv*DBD_WIN_W+:DBD_WIN_W];
+      assign entry_of[gv] = head_entry[gv*DET_WENTRY_W+:DET_WENTRY_W];
+      assign nw_of[gv]    = buf_nw[gv*DET_WIDX_W+:DET_WIDX_W];
+      assign rsize_of[gv] = cfg_car_rsize[gv*DET_RSIZE_W+:DET_RSIZE_W];
+    end
+  endgenerate
+
   // SPAN OF EACH HEAD WINDOW
   // The offsets of p0, s0 and s1 from 2 start depend on configuration only, so they are kept in
   // registers. Each carrier then prepares its own head window over two clocks: the marker count
@@ -87,18 +115,20 @@ module dbd_det_acq (
       wire [DET_OFS_W-1:0] fdelay = {
         {(DET_OFS_W - DET_FDELAY_W) {1'b0}}, cfg_car_fdelay[gp*DET_FDELAY_W+:DET_FDELAY_W]
       };
-      wire [DET_OFS_W-1:0] win2 = {
+      wire [DET_OFS_W-1:0] half_span = {
         {(DET_OFS_W - DBD_WIN_W - 1) {1'b0}}, cfg_car_win[gp*DBD_WIN_W+:DBD_WIN_W], 1'b0
       };
       wire [DET_OFS_W-1:0] reach = {
         {(DET_OFS_W - DBD_L0_W - 1) {1'b0}}, cfg_car_l0[gp*DBD_L0_W+:DBD_L0_W], 1'b0
-      } + win2;
+      } + half_span;
       wire [DBD_CNT_W-1:0] start2 = {
         {(DBD_CNT_W - DBD_START_W - 1) {1'b0}},
         head_entry[gp*DET_WENTRY_W+DET_WE_START+:DBD_START_W],
         1'b0
       };
-      wire [DBD_CNT_W-1:0] lo_ext = {{(DBD_CNT_W - DET_OFS_W) {span_lo[gp][DET_OFS_W-1]}}, span_lo[gp]};
+      wire [DBD_CNT_W-1:0] lo_ext = {
+        {(DBD_CNT_W - DET_OFS_W) {span_lo[gp][DET_OFS_W-1]}}, span_lo[gp]
+      };
       wire [DBD_CNT_W-1:0] hi_ext = {{(DBD_CNT_W - DET_OFS_W) {1'b0}}, span_hi[gp]};
       wire [DBD_CNT_W-1:0] fdelay_ext = {
         {(DBD_CNT_W - DET_FDELAY_W) {1'b0}}, cfg_car_fdelay[gp*DET_FDELAY_W+:DET_FDELAY_W]
@@ -127,12 +157,12 @@ module dbd_det_acq (
       // The fields change only while the carrier is disabled, and a window is queued only while it
       // is enabled, so the registered offsets are always current for a head.
       always @(posedge clk) begin
-        span_lo[gp] <= fdelay + ~win2;
+        span_lo[gp] <= fdelay + ~half_span;
         span_hi[gp] <= fdelay + reach - 1'b1;
       end
 
       always @(posedge clk) begin
-        prep_mark[gp] <= mark_count[mark_index*DBD_CNT_W+:DBD_CNT_W];
+        prep_mark[gp] <= mark_of[mark_index];
         prep_ofs[gp]  <= start2 + fdelay_ext;
         prep_ofs0[gp] <= start2 + lo_ext;
         prep_ofs1[gp] <= start2 + hi_ext;
@@ -256,8 +286,8 @@ module dbd_det_acq (
   reg [DET_TAPS-1:0] coef_en;
 
   // DIFFERENTIAL UW
-  wire [DET_UW_BITS-1:0] pick_uw = uw_table[cfg_car_uwsel[pick*DBD_UWSEL_W+:DBD_UWSEL_W]*DET_UW_BITS+:DET_UW_BITS];
-  wire [DBD_L0_W-1:0] pick_l0 = cfg_car_l0[pick*DBD_L0_W+:DBD_L0_W];
+  wire [DET_UW_BITS-1:0] pick_uw = uw_of[uwsel_of[pick]];
+  wire [DBD_L0_W-1:0] pick_l0 = l0_of[pick];
   reg [2*DET_TAPS-1:0] pick_m;
   reg [DET_TAPS-1:0] pick_en;
   reg [1:0] ph_now;
@@ -268,19 +298,19 @@ module dbd_det_acq (
       ph_now              = {pick_uw[2*kt+1], pick_uw[2*kt+1] ^ pick_uw[2*kt]};
       ph_prev             = {pick_uw[2*kt-1], pick_uw[2*kt-1] ^ pick_uw[2*kt-2]};
       pick_m[2*(kt-1)+:2] = ph_now - ph_prev;
-      pick_en[kt-1]       = (kt < pick_l0);
+      pick_en[kt-1]       = (kt[DBD_L0_W-1:0] < pick_l0);
     end
   end
 
   always @(posedge clk) begin
     if (start_window) begin
       w_car   <= pick;
-      w_entry <= head_entry[pick*DET_WENTRY_W+:DET_WENTRY_W];
+      w_entry <= entry_of[pick];
       w_p0    <= prep_p0[pick];
       w_s0    <= prep_s0[pick];
       w_s1    <= prep_s1[pick];
       w_l0    <= pick_l0;
-      w_win   <= cfg_car_win[pick*DBD_WIN_W+:DBD_WIN_W];
+      w_win   <= win_of[pick];
       coef_m  <= pick_m;
       coef_en <= pick_en;
     end
@@ -303,19 +333,29 @@ module dbd_det_acq (
   assign acq_car  = w_car;
   assign acq_word = rd_word;
 
-  wire                    feed_ready = (state == ST_RUN) && fifo_count != 2'd0;
-  wire [   DBD_CNT_W-1:0] feed_n = {fifo_word[fifo_rd], lane};
-  wire [   DBD_CNT_W-1:0] feed_hi_gap = w_s1 - feed_n;
-  wire [   DBD_CNT_W-1:0] feed_lo_gap = feed_n - w_s0;
-  wire                    feed_in = !feed_hi_gap[DBD_CNT_W-1] && !feed_lo_gap[DBD_CNT_W-1];
-  wire                    feed_valid = feed_ready && feed_in;
-  wire                    feed_last = feed_valid && (feed_n == w_s0);
-  wire                    feed_pop = feed_ready && (lane == 2'd0 || feed_last);
+  wire feed_ready = (state == ST_RUN) && fifo_count != 2'd0;
+  wire [DBD_CNT_W-1:0] feed_n = {fifo_word[fifo_rd], lane};
+  wire [DBD_CNT_W-1:0] feed_hi_gap = w_s1 - feed_n;
+  wire [DBD_CNT_W-1:0] feed_lo_gap = feed_n - w_s0;
+  wire feed_in = !feed_hi_gap[DBD_CNT_W-1] && !feed_lo_gap[DBD_CNT_W-1];
+  wire feed_valid = feed_ready && feed_in;
+  wire feed_last = feed_valid && (feed_n == w_s0);
+  wire feed_pop = feed_ready && (lane == 2'd0 || feed_last);
   // The span keeps every hypothesis offset within 10 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   DBD_CNT_W-1:0] feed_tau = feed_n - w_p0;
+  wire [DBD_CNT_W-1:0] feed_tau = feed_n - w_p0;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [DET_SAMPLE_W-1:0] feed_sample = fifo_data[fifo_rd][lane*DET_SAMPLE_W+:DET_SAMPLE_W];
+  wire [DET_WORD_W-1:0] feed_word = fifo_data[fifo_rd];
+  wire [DET_SAMPLE_W-1:0] feed_lanes[0:DET_LANES-1];
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < DET_LANES; gl = gl + 1) begin : g_lane_view
+      assign feed_lanes[gl] = feed_word[gl*DET_SAMPLE_W+:DET_SAMPLE_W];
+    end
+  endgenerate
+
+  wire [DET_SAMPLE_W-1:0] feed_sample = feed_lanes[lane];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,8 +435,8 @@ module dbd_det_acq (
   );
 
   // PEAK
-  wire signed [DET_TAU_W-1:0] tau_s = out_tau;
-  wire signed [DET_TAU_W-1:0] win2 = {{(DET_TAU_W - DBD_WIN_W - 1) {1'b0}}, w_win, 1'b0};
+  wire signed [DET_TAU_W-1:0] tau_s = $signed(out_tau);
+  wire signed [DET_TAU_W-1:0] win2 = $signed({{(DET_TAU_W - DBD_WIN_W - 1) {1'b0}}, w_win, 1'b0});
   wire                        in_range = (tau_s <= win2) && (tau_s >= -win2);
   wire                        candidate = out_valid && in_range && out_pass;
 
@@ -471,18 +511,18 @@ module dbd_det_acq (
 
   wire [HALF_W:0] num_lo = {1'b0, term_c[HALF_W-1:0]} + {1'b0, ~term_a[HALF_W-1:0]} + 1'b1;
   wire [HALF_W:0] sum_lo = {1'b0, term_c[HALF_W-1:0]} + {1'b0, term_a[HALF_W-1:0]};
-  wire [HALF_W-1:0] num_hi = term_c[DET_DIV_W-1:HALF_W] + ~term_a[DET_DIV_W-1:HALF_W] + f1_num_cy;
+  wire [HALF_W-1:0] num_hi = term_c[DET_DIV_W-1:HALF_W] + ~term_a[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f1_num_cy};
   // a + c is below 2^51, so the top bit of the high half is always clear.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HALF_W-1:0] sum_hi = term_c[DET_DIV_W-1:HALF_W] + term_a[DET_DIV_W-1:HALF_W] + f1_sum_cy;
+  wire [HALF_W-1:0] sum_hi = term_c[DET_DIV_W-1:HALF_W] + term_a[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f1_sum_cy};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [HALF_W:0] den_lo = {1'b0, term_b4[HALF_W-1:0]} + {1'b0, ~f2_sum2[HALF_W-1:0]} + 1'b1;
   wire [HALF_W:0] neg_lo = {1'b0, ~f2_num[HALF_W-1:0]} + 1'b1;
-  wire [HALF_W-1:0] den_hi = term_b4[DET_DIV_W-1:HALF_W] + ~f2_sum2[DET_DIV_W-1:HALF_W] + f3_den_cy;
-  wire [HALF_W-1:0] neg_hi = ~f2_num[DET_DIV_W-1:HALF_W] + f3_neg_cy;
+  wire [HALF_W-1:0] den_hi = term_b4[DET_DIV_W-1:HALF_W] + ~f2_sum2[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f3_den_cy};
+  wire [HALF_W-1:0] neg_hi = ~f2_num[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f3_neg_cy};
   wire [DET_DIV_W-1:0] abs2 = {f4_abs[DET_DIV_W-2:0], 1'b0};
   wire [HALF_W:0] cmp_lo = {1'b0, abs2[HALF_W-1:0]} + {1'b0, ~f4_den2[HALF_W-1:0]} + 1'b1;
-  wire [HALF_W:0] cmp_hi = {1'b0, f5_abs2_hi} + {1'b0, ~f5_den2_hi} + f5_cmp_cy;
+  wire [HALF_W:0] cmp_hi = {1'b0, f5_abs2_hi} + {1'b0, ~f5_den2_hi} + {{HALF_W{1'b0}}, f5_cmp_cy};
 
   always @(posedge clk) begin
     f1_num_lo  <= num_lo[HALF_W-1:0];
@@ -527,7 +567,7 @@ module dbd_det_acq (
   // RESULT
   reg [3:0] drain;
   reg [DET_DELTA_W-1:0] delta;
-  wire signed [DBD_TIMING_W-1:0] timing = {{(DBD_TIMING_W - DET_TAU_W - 8) {best_tau[DET_TAU_W-1]}}, best_tau, 8'd0}
+  wire [DBD_TIMING_W-1:0] timing = {{(DBD_TIMING_W - DET_TAU_W - 8) {best_tau[DET_TAU_W-1]}}, best_tau, 8'd0}
                                          + {{(DBD_TIMING_W - DET_DELTA_W) {delta[DET_DELTA_W-1]}}, delta};
   // The detected start is registered from the peak, which is final long before the result.
   reg [DBD_CNT_W-1:0] n_det;
@@ -542,9 +582,9 @@ module dbd_det_acq (
   // E(c) is dropped once its word is overwritten, long before s0 - E(c) can wrap. One carrier
   // per clock is checked, so each within 8 clocks.
   reg [DBD_CAR_W-1:0] age_car;
-  wire [DET_WIDX_W-1:0] age_gap = buf_nw[age_car*DET_WIDX_W+:DET_WIDX_W] - last_end[age_car][DBD_CNT_W-1:2];
+  wire [DET_WIDX_W-1:0] age_gap = nw_of[age_car] - last_end[age_car][DBD_CNT_W-1:2];
   wire age_out = !age_gap[DET_WIDX_W-1]
-              && age_gap > {{(DET_WIDX_W - DET_RSIZE_W) {1'b0}}, cfg_car_rsize[age_car*DET_RSIZE_W+:DET_RSIZE_W]};
+              && age_gap > {{(DET_WIDX_W - DET_RSIZE_W) {1'b0}}, rsize_of[age_car]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -583,7 +623,7 @@ module dbd_det_acq (
         ST_IDLE: begin
           if (start_window) begin
             rr_last <= pick;
-            evt_vno <= head_entry[pick*DET_WENTRY_W+DET_WE_VNO+:DBD_VNO_W];
+            evt_vno <= entry_of[pick][DET_WE_VNO+:DBD_VNO_W];
             if (!cfg_car_en[pick] || prep_missed[pick]) begin
               evt_code <= DBD_EVT_CAR_DISABLED;
               evt_req  <= 1'b1;

@@ -48,17 +48,18 @@ module dbd_det_buf (
   integer                    c2;
 
   // GATHER
-  reg     [DET_SAMPLE_W-1:0] gather                   [0:DBD_NCAR*3-1];
+  reg     [DET_SAMPLE_W-1:0] gather                                              [0:DBD_NCAR*3-1];
   reg                        wr_pending;
   reg     [   DBD_CAR_W-1:0] wr_car;
   reg     [  DET_WORD_W-1:0] wr_data;
   reg     [  DET_WIDX_W-1:0] wr_word;
   wire    [DET_SAMPLE_W-1:0] mf_sample = {mf_q, mf_i};
   wire    [             1:0] mf_lane = mf_count[1:0];
+  wire    [             4:0] gather_at = {2'd0, mf_car} * 5'd3 + {3'd0, mf_lane};
 
   always @(posedge clk) begin
     if (mf_valid && mf_lane != 2'd3) begin
-      gather[mf_car*3+mf_lane] <= mf_sample;
+      gather[gather_at] <= mf_sample;
     end
     wr_car  <= mf_car;
     wr_word <= mf_count[31:2];
@@ -77,13 +78,24 @@ module dbd_det_buf (
   // The offset wraps for the first time when the carrier has written as many words as its
   // region holds, which is what sets filled. A disabled carrier restarts from reset values,
   // because mf restarts its count at the next enable.
-  reg  [ DET_WIDX_W-1:0] words                                                    [0:DBD_NCAR-1];
-  reg  [DET_RSIZE_W-1:0] next_ofs                                                 [0:DBD_NCAR-1];
-  reg  [DET_RSIZE_W-1:0] last_ofs                                                 [0:DBD_NCAR-1];
+  reg  [ DET_WIDX_W-1:0] words   [0:DBD_NCAR-1];
+  reg  [DET_RSIZE_W-1:0] next_ofs[0:DBD_NCAR-1];
+  reg  [DET_RSIZE_W-1:0] last_ofs[0:DBD_NCAR-1];
   reg  [   DBD_NCAR-1:0] filled;
 
-  wire [DET_RSIZE_W-1:0] wr_size = cfg_car_rsize[wr_car*DET_RSIZE_W+:DET_RSIZE_W];
-  wire [ DET_RAM_AW-1:0] wr_base = cfg_car_rbase[wr_car*DET_RAM_AW+:DET_RAM_AW];
+  wire [DET_RSIZE_W-1:0] rsize_of[0:DBD_NCAR-1];
+  wire [ DET_RAM_AW-1:0] rbase_of[0:DBD_NCAR-1];
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < DBD_NCAR; gr = gr + 1) begin : g_region
+      assign rsize_of[gr] = cfg_car_rsize[gr*DET_RSIZE_W+:DET_RSIZE_W];
+      assign rbase_of[gr] = cfg_car_rbase[gr*DET_RAM_AW+:DET_RAM_AW];
+    end
+  endgenerate
+
+  wire [DET_RSIZE_W-1:0] wr_size = rsize_of[wr_car];
+  wire [ DET_RAM_AW-1:0] wr_base = rbase_of[wr_car];
   wire [ DET_RAM_AW-1:0] wr_addr = wr_base + next_ofs[wr_car][DET_RAM_AW-1:0];
   wire [DET_RSIZE_W-1:0] wr_ofs_inc = next_ofs[wr_car] + 1'b1;
   wire                   wr_ofs_wrap = (wr_ofs_inc >= wr_size);
@@ -252,7 +264,7 @@ module dbd_det_buf (
 
   always @(posedge clk) begin
     if (mf_valid && mf_sf) begin
-      mk_count[mf_car*NSFN+mf_sfn] <= mf_count;
+      mk_count[{mf_car, mf_sfn}] <= mf_count;
     end
     if (ddc_sf_pulse) begin
       st_time[ddc_sfn] <= ddc_sf_time;

@@ -74,8 +74,8 @@ module dbd_det_corr (
   end
 
   always @(posedge clk) begin
-    r_i   <= in_i;
-    r_q   <= in_q;
+    r_i   <= $signed(in_i);
+    r_q   <= $signed(in_q);
     r_tau <= in_tau;
   end
 
@@ -112,8 +112,8 @@ module dbd_det_corr (
   wire signed [SUM_W-1:0] sum_re = prod_ii + prod_qq + D_HALF;
   wire signed [SUM_W-1:0] sum_im = prod_qi - prod_iq + D_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_re = sum_re[SUM_W-1:DET_D_SHIFT];
-  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_im = sum_im[SUM_W-1:DET_D_SHIFT];
+  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_re = $signed(sum_re[SUM_W-1:DET_D_SHIFT]);
+  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_im = $signed(sum_im[SUM_W-1:DET_D_SHIFT]);
 
   function automatic [DET_D_W-1:0] clamp_d;
     input signed [SUM_W-DET_D_SHIFT-1:0] x;
@@ -252,21 +252,21 @@ module dbd_det_corr (
   function automatic signed [G1_W-1:0] ext_term;
     input [DET_D_W-1:0] x;
     begin
-      ext_term = {{(G1_W - DET_D_W) {x[DET_D_W-1]}}, x};
+      ext_term = $signed({{(G1_W - DET_D_W) {x[DET_D_W-1]}}, x});
     end
   endfunction
 
   function automatic signed [G2_W-1:0] ext_grp1;
-    input [G1_W-1:0] x;
+    input signed [G1_W-1:0] x;
     begin
-      ext_grp1 = {{(G2_W - G1_W) {x[G1_W-1]}}, x};
+      ext_grp1 = $signed({{(G2_W - G1_W) {x[G1_W-1]}}, x});
     end
   endfunction
 
   function automatic signed [DET_C_W-1:0] ext_grp2;
-    input [G2_W-1:0] x;
+    input signed [G2_W-1:0] x;
     begin
-      ext_grp2 = {{(DET_C_W - G2_W) {x[G2_W-1]}}, x};
+      ext_grp2 = $signed({{(DET_C_W - G2_W) {x[G2_W-1]}}, x});
     end
   endfunction
 
@@ -360,9 +360,9 @@ module dbd_det_corr (
   end
 
   function automatic [MAG_W-1:0] magnitude;
-    input [DET_C_W-1:0] x;
+    input signed [DET_C_W-1:0] x;
     begin
-      magnitude = x[DET_C_W-1] ? -x : x;
+      magnitude = x[DET_C_W-1] ? $unsigned(-x) : $unsigned(x);
     end
   endfunction
 
@@ -379,7 +379,7 @@ module dbd_det_corr (
     e4_mag[2] <= power_s4;
     for (kq = 0; kq < 3; kq = kq + 1) begin
       e5_hh[kq] <= e4_mag[kq][MAG_W-1:XL_W] * e4_mag[kq][MAG_W-1:XL_W];
-      e5_hl[kq] <= e4_mag[kq][MAG_W-1:XL_W] * e4_mag[kq][XL_W-1:0];
+      e5_hl[kq] <= {{(XL_W - XH_W) {1'b0}}, e4_mag[kq][MAG_W-1:XL_W]} * e4_mag[kq][XL_W-1:0];
       e5_ll[kq] <= e4_mag[kq][XL_W-1:0] * e4_mag[kq][XL_W-1:0];
     end
   end
@@ -442,10 +442,10 @@ module dbd_det_corr (
   reg [DET_G_W-1:0] e8_g;
 
   always @(posedge clk) begin
-    e8_t[0] <= e7_p[PH_W-1:0] * eta_r[7:0];
-    e8_t[1] <= e7_p[PH_W-1:0] * eta_r[15:8];
-    e8_t[2] <= e7_p[SQ_W-1:PH_W] * eta_r[7:0];
-    e8_t[3] <= e7_p[SQ_W-1:PH_W] * eta_r[15:8];
+    e8_t[0] <= e7_p[PH_W-1:0] * {{(PH_W - 8) {1'b0}}, eta_r[7:0]};
+    e8_t[1] <= e7_p[PH_W-1:0] * {{(PH_W - 8) {1'b0}}, eta_r[15:8]};
+    e8_t[2] <= e7_p[SQ_W-1:PH_W] * {{(PH_W - 8) {1'b0}}, eta_r[7:0]};
+    e8_t[3] <= e7_p[SQ_W-1:PH_W] * {{(PH_W - 8) {1'b0}}, eta_r[15:8]};
     e8_g    <= e7_g;
   end
 

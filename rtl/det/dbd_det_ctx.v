@@ -148,6 +148,26 @@ module dbd_det_ctx (
     l0_cfg <= cfg_car_l0;
   end
 
+  // per-carrier views of the flat vectors
+  localparam [DET_SYM_W-1:0] HDR_SYMS = DBD_HDR_SYMS;
+
+  wire [DBD_L0_W-1:0] l0_of[0:DBD_NCAR-1];
+  wire [DET_UW_BITS-1:0] uw_of[0:3];
+  wire [DBD_UWSEL_W-1:0] uwsel_of[0:DBD_NCAR-1];
+  wire [DBD_TIME_W-1:0] sf_time_of[0:3];
+
+  genvar gv;
+  generate
+    for (gv = 0; gv < DBD_NCAR; gv = gv + 1) begin : g_car_view
+      assign l0_of[gv]    = l0_cfg[gv*DBD_L0_W+:DBD_L0_W];
+      assign uwsel_of[gv] = cfg_car_uwsel[gv*DBD_UWSEL_W+:DBD_UWSEL_W];
+    end
+    for (gv = 0; gv < 4; gv = gv + 1) begin : g_table_view
+      assign uw_of[gv]      = uw_table[gv*DET_UW_BITS+:DET_UW_BITS];
+      assign sf_time_of[gv] = sf_time[gv*DBD_TIME_W+:DBD_TIME_W];
+    end
+  endgenerate
+
   reg [ DBD_NCAR-1:0] last_issued;
   reg                 run_active;
   reg [DBD_CAR_W-1:0] run_car;
@@ -168,8 +188,8 @@ module dbd_det_ctx (
     for (ce = 0; ce < DBD_NCAR; ce = ce + 1) begin
       l0_e = l0_cfg[ce*DBD_L0_W+:DBD_L0_W];
       has_cred = trk_cred[ce] != {DET_CRED_W{1'b0}};
-      collect_done[ce] = sym[ce] == {6'd0, l0_e} + DBD_HDR_SYMS - 1;
-      send_done[ce] = send[ce] == l0_e + DBD_HDR_SYMS - 1;
+      collect_done[ce] = sym[ce] == {6'd0, l0_e} + HDR_SYMS - 1'b1;
+      send_done[ce] = send[ce] == l0_e + HDR_SYMS[DBD_L0_W-1:0] - 1'b1;
       loop_on[ce] = sym[ce] >= {6'd0, l0_e};
       pay_one[ce] = pay_left[ce] == 12'd1;
       can_compute[ce] = samp_ready[ce]
@@ -182,7 +202,7 @@ module dbd_det_ctx (
                      && hdr_free[ce];
       win_flush[ce] = phase[ce] == DET_PH_ADM && adm_seen[ce];
       active[ce] = (phase[ce] == DET_PH_COLLECT) || (phase[ce] == DET_PH_PAY && pay_left[ce] != 0);
-      if (phase[ce] == DET_PH_COLLECT && sym[ce] >= {6'd0, l0_e} + DBD_HDR_SYMS) begin
+      if (phase[ce] == DET_PH_COLLECT && sym[ce] >= {6'd0, l0_e} + HDR_SYMS) begin
         active[ce] = 1'b0;
       end
     end
@@ -241,8 +261,8 @@ module dbd_det_ctx (
   wire do_send = !run_active && (pick_send != {DBD_NCAR{1'b0}});
   wire [DET_BB_SYMS_W-1:0] do_sym = sym[do_car][DET_BB_SYMS_W-1:0];
   wire do_collect = phase[do_car] == DET_PH_COLLECT;
-  wire [DBD_L0_W-1:0] run_l0 = l0_cfg[run_car*DBD_L0_W+:DBD_L0_W];
-  wire [DET_UW_BITS-1:0] run_uw = uw_table[cfg_car_uwsel[run_car*DBD_UWSEL_W+:DBD_UWSEL_W]*DET_UW_BITS+:DET_UW_BITS];
+  wire [DBD_L0_W-1:0] run_l0 = l0_of[run_car];
+  wire [DET_UW_BITS-1:0] run_uw = uw_of[uwsel_of[run_car]];
   wire run_last = run_k == run_l0 - 1'b1;
   wire send_last = (pick_send & send_done) != {DBD_NCAR{1'b0}};
   wire pay_last = (pick_compute & pay_one) != {DBD_NCAR{1'b0}};
@@ -323,7 +343,7 @@ module dbd_det_ctx (
   genvar gs;
   generate
     for (gs = 0; gs < DBD_NCAR; gs = gs + 1) begin : g_step
-      wire signed [DET_V_W-1:0] v = loop_rd_v[gs*DET_V_W+:DET_V_W];
+      wire signed [DET_V_W-1:0] v = $signed(loop_rd_v[gs*DET_V_W+:DET_V_W]);
       wire [STEP_W-1:0] step = 18'h2_0000 + {{(STEP_W - DET_V_W) {v[DET_V_W-1]}}, v};
       wire [STEP_W:0] low = {1'b0, pos[gs][STEP_W-1:0]} + {1'b0, step};
       wire [DET_POS_W-STEP_W-1:0] high = pos[gs][DET_POS_W-1:STEP_W];
@@ -576,10 +596,10 @@ module dbd_det_ctx (
     det_bst_slot   <= bst_entry[run_pick][DET_WE_SLOT+:DBD_SLOT_W];
     det_bst_len    <= bst_entry[run_pick][DET_WE_LEN+:DBD_LEN_W];
     det_bst_mcmask <= bst_entry[run_pick][DET_WE_MCMASK+:DBD_MCMASK_W];
-    det_bst_l0     <= l0_cfg[run_pick*DBD_L0_W+:DBD_L0_W];
+    det_bst_l0     <= l0_of[run_pick];
     det_bst_timing <= bst_timing[run_pick];
     det_bst_sfn    <= run_sfn;
-    det_bst_sftime <= sf_time[run_sfn*DBD_TIME_W+:DBD_TIME_W];
+    det_bst_sftime <= sf_time_of[run_sfn];
   end
 
 endmodule

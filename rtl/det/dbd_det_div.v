@@ -33,7 +33,7 @@ module dbd_det_div (
   wire [DET_DIV_W-1:0] doubled = {remainder[DET_DIV_W-2:0], 1'b0};
   wire [HALF_W:0] sub_lo = {1'b0, doubled[HALF_W-1:0]} + {1'b0, ~denominator[HALF_W-1:0]} + 1'b1;
   wire [     HALF_W:0] sub_hi = {1'b0, doubled[DET_DIV_W-1:HALF_W]}
-                              + {1'b0, ~denominator[DET_DIV_W-1:HALF_W]} + diff_cy;
+                              + {1'b0, ~denominator[DET_DIV_W-1:HALF_W]} + {{HALF_W{1'b0}}, diff_cy};
   wire fits = sub_hi[HALF_W];
 
   always @(posedge clk or negedge rst_n) begin

@@ -48,12 +48,16 @@ module dbd_det_gardner (
       prev_i[in_car] <= in_y_i;
       prev_q[in_car] <= in_y_q;
     end
-    g1_car    <= in_car;
-    g1_slot   <= in_slot;
-    g1_diff_i <= {prev_i[in_car][DBD_SAMP_W-1], prev_i[in_car]} - {in_y_i[DBD_SAMP_W-1], in_y_i};
-    g1_diff_q <= {prev_q[in_car][DBD_SAMP_W-1], prev_q[in_car]} - {in_y_q[DBD_SAMP_W-1], in_y_q};
-    g1_h_i    <= in_h_i;
-    g1_h_q    <= in_h_q;
+    g1_car <= in_car;
+    g1_slot <= in_slot;
+    g1_diff_i <= $signed(
+        {prev_i[in_car][DBD_SAMP_W-1], prev_i[in_car]} - {in_y_i[DBD_SAMP_W-1], in_y_i}
+    );
+    g1_diff_q <= $signed(
+        {prev_q[in_car][DBD_SAMP_W-1], prev_q[in_car]} - {in_y_q[DBD_SAMP_W-1], in_y_q}
+    );
+    g1_h_i <= $signed(in_h_i);
+    g1_h_q <= $signed(in_h_q);
   end
 
   // PRODUCTS
@@ -66,14 +70,18 @@ module dbd_det_gardner (
   always @(posedge clk) begin
     g2_car    <= g1_car;
     g2_slot   <= g1_slot;
-    g2_prod_i <= g1_h_i * g1_diff_i;
-    g2_prod_q <= g1_h_q * g1_diff_q;
+    g2_prod_i <= $signed({g1_h_i[DBD_SAMP_W-1], g1_h_i}) * g1_diff_i;
+    g2_prod_q <= $signed({g1_h_q[DBD_SAMP_W-1], g1_h_q}) * g1_diff_q;
   end
 
   // ERROR
   // The scaling shift drops the low bits of the error sum.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] err_sum = {g2_prod_i[PROD_W-1], g2_prod_i} + {g2_prod_q[PROD_W-1], g2_prod_q};
+  wire signed [SUM_W-1:0] err_sum = $signed(
+      {g2_prod_i[PROD_W-1], g2_prod_i}
+  ) + $signed(
+      {g2_prod_q[PROD_W-1], g2_prod_q}
+  );
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg g3_valid;
@@ -84,7 +92,7 @@ module dbd_det_gardner (
   always @(posedge clk) begin
     g3_car  <= g2_car;
     g3_slot <= g2_slot;
-    g3_err  <= err_sum[SUM_W-1:DET_ERR_SHIFT];
+    g3_err  <= $signed(err_sum[SUM_W-1:DET_ERR_SHIFT]);
   end
 
   // LOOP FILTER
@@ -102,7 +110,7 @@ module dbd_det_gardner (
       end else if (x < -DET_V_MAX) begin
         clamp_v = -DET_V_MAX[DET_V_W-1:0];
       end else begin
-        clamp_v = x[DET_V_W-1:0];
+        clamp_v = $signed(x[DET_V_W-1:0]);
       end
     end
   endfunction
@@ -115,7 +123,7 @@ module dbd_det_gardner (
     reg signed [WIDE_W-1:0] biased;
     begin
       half = $signed({{(WIDE_W - 1) {1'b0}}, 1'b1} << shift) >>> 1;
-      biased = {x[DET_ERR_W-1], x} + half;
+      biased = $signed({x[DET_ERR_W-1], x}) + half;
       round_shift = biased >>> shift;
     end
   endfunction
@@ -127,7 +135,16 @@ module dbd_det_gardner (
     loop_shifts <= cfg_car_loop;
   end
 
-  wire       [          7:0] loop_cfg = loop_shifts[g3_car*8+:8];
+  wire [7:0] loop_of[0:DBD_NCAR-1];
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < DBD_NCAR; gl = gl + 1) begin : g_loop_view
+      assign loop_of[gl] = loop_shifts[gl*8+:8];
+    end
+  endgenerate
+
+  wire       [          7:0] loop_cfg = loop_of[g3_car];
 
   reg                        g4_valid;
   reg        [DBD_CAR_W-1:0] g4_car;
@@ -142,9 +159,9 @@ module dbd_det_gardner (
     g4_ki   <= round_shift(g3_err, loop_cfg[7:4]);
   end
 
-  wire signed [WIDE_W-1:0] integ_wide = {
-    {(WIDE_W - DET_V_W) {integ[g4_car][DET_V_W-1]}}, integ[g4_car]
-  };
+  wire signed [WIDE_W-1:0] integ_wide = $signed(
+      {{(WIDE_W - DET_V_W) {integ[g4_car][DET_V_W-1]}}, integ[g4_car]}
+  );
   wire signed [DET_V_W-1:0] integ_new = clamp_v(integ_wide + g4_ki);
   reg g5_valid;
   reg [DBD_CAR_W-1:0] g5_car;
@@ -159,7 +176,9 @@ module dbd_det_gardner (
     g5_kp    <= g4_kp;
   end
 
-  wire signed [WIDE_W-1:0] g5_integ_wide = {{(WIDE_W - DET_V_W) {g5_integ[DET_V_W-1]}}, g5_integ};
+  wire signed [WIDE_W-1:0] g5_integ_wide = $signed(
+      {{(WIDE_W - DET_V_W) {g5_integ[DET_V_W-1]}}, g5_integ}
+  );
 
   reg g6_valid;
   reg [DBD_CAR_W-1:0] g6_car;
@@ -169,7 +188,7 @@ module dbd_det_gardner (
   always @(posedge clk) begin
     g6_car  <= g5_car;
     g6_slot <= g5_slot;
-    g6_v    <= clamp_v(g5_integ_wide + g5_kp);
+    g6_v    <= $unsigned(clamp_v(g5_integ_wide + g5_kp));
   end
 
   wire g1_kill = clear_valid && clear_car == g1_car;
@@ -204,13 +223,13 @@ module dbd_det_gardner (
         integ[g4_car] <= integ_new;
       end
       if (g6_valid && !g6_kill) begin
-        ring[g6_car*DET_RING+g6_slot] <= g6_v;
+        ring[{g6_car, g6_slot}] <= g6_v;
       end
 
       if (clear_valid) begin
         integ[clear_car] <= {DET_V_W{1'b0}};
         for (s = 0; s < DET_RING; s = s + 1) begin
-          ring[clear_car*DET_RING+s] <= {DET_V_W{1'b0}};
+          ring[{clear_car, s[2:0]}] <= {DET_V_W{1'b0}};
         end
       end
     end

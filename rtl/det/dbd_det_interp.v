@@ -75,9 +75,9 @@ module dbd_det_interp (
 
   // SUMS
   function automatic signed [ACC_W-1:0] ext;
-    input [PROD_W-1:0] x;
+    input signed [PROD_W-1:0] x;
     begin
-      ext = {{(ACC_W - PROD_W) {x[PROD_W-1]}}, x};
+      ext = $signed({{(ACC_W - PROD_W) {x[PROD_W-1]}}, x});
     end
   endfunction
 
@@ -100,10 +100,10 @@ module dbd_det_interp (
   // The rounding shift drops the fraction bits of the sum.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [DBD_SAMP_W-1:0] round_sat;
-    input [ACC_W-1:0] acc;
+    input signed [ACC_W-1:0] acc;
     reg signed [ACC_W-DET_COEF_FRAC-1:0] shifted;
     begin
-      shifted = acc[ACC_W-1:DET_COEF_FRAC];
+      shifted = $signed(acc[ACC_W-1:DET_COEF_FRAC]);
       if (shifted > 32767) begin
         round_sat = 16'h7fff;
       end else if (shifted < -32768) begin

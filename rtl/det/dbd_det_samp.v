@@ -222,7 +222,7 @@ module dbd_det_samp (
     for (s = 0; s < 5; s = s + 1) begin
       pick_sel = pick_car[s*DBD_CAR_W+:DBD_CAR_W];
       pick_word = {1'b0, first_sample[pick_sel][1:0]} + s[2:0];
-      pick_sample[s] = pick_pair[pick_word*DET_SAMPLE_W+:DET_SAMPLE_W];
+      pick_sample[s] = pick_pair[{5'd0, pick_word}*DET_SAMPLE_W[7:0]+:DET_SAMPLE_W];
     end
   end
 

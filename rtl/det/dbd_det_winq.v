@@ -44,7 +44,7 @@ module dbd_det_winq (
 
   always @(posedge clk) begin
     if (push) begin
-      entries[btp_win_car*DET_QDEPTH+wr_ptr[btp_win_car]] <= arr_entry;
+      entries[{btp_win_car, wr_ptr[btp_win_car]}] <= arr_entry;
     end
   end
 
@@ -91,8 +91,10 @@ module dbd_det_winq (
   genvar g;
   generate
     for (g = 0; g < DBD_NCAR; g = g + 1) begin : g_head
+      localparam [DBD_CAR_W-1:0] CAR = g;
+
       assign head_valid[g]                            = (count[g] != {DET_QCNT_W{1'b0}});
-      assign head_entry[g*DET_WENTRY_W+:DET_WENTRY_W] = entries[g*DET_QDEPTH+rd_ptr[g]];
+      assign head_entry[g*DET_WENTRY_W+:DET_WENTRY_W] = entries[{CAR, rd_ptr[g]}];
       assign queue_count[g*DET_QCNT_W+:DET_QCNT_W]    = count[g];
     end
   endgenerate
