@@ -186,19 +186,21 @@ module dbd_det_corr (
     end
   end
 
-  // The two magnitudes are registered first, and the sum is updated a clock later.
+  // The two magnitudes are registered first, then their difference, and the sum is updated a
+  // clock later, so the accumulator adds two operands only.
   reg [A_W-1:0] mag_new;
   reg [A_W-1:0] mag_drop;
+  reg [A_W:0] power_step;  // signed
   reg [DET_C_W-1:0] power_even;
   reg [DET_C_W-1:0] power_odd;
   reg parity;
   wire [DET_C_W-1:0] power_old = parity ? power_odd : power_even;
-  wire [DET_C_W-1:0] power_new = power_old + {{(DET_C_W - A_W) {1'b0}}, mag_new}
-                               - {{(DET_C_W - A_W) {1'b0}}, mag_drop};
+  wire [DET_C_W-1:0] power_new = power_old + {{(DET_C_W - A_W - 1) {power_step[A_W]}}, power_step};
 
   always @(posedge clk) begin
-    mag_new  <= approx_abs(dline[0]);
-    mag_drop <= approx_abs(drop_d);
+    mag_new    <= approx_abs(dline[0]);
+    mag_drop   <= approx_abs(drop_d);
+    power_step <= {1'b0, mag_new} - {1'b0, mag_drop};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,7 +212,7 @@ module dbd_det_corr (
       power_even <= {DET_C_W{1'b0}};
       power_odd  <= {DET_C_W{1'b0}};
       parity     <= 1'b0;
-    end else if (valid_pipe[2]) begin
+    end else if (valid_pipe[3]) begin
       parity <= !parity;
       if (parity) begin
         power_odd <= power_new;
@@ -246,7 +248,6 @@ module dbd_det_corr (
   reg signed [G2_W-1:0] grp2_im[0:NG2-1];
   reg signed [DET_C_W-1:0] corr_re;
   reg signed [DET_C_W-1:0] corr_im;
-  reg [DET_C_W-1:0] power_s3;
   reg [DET_C_W-1:0] power_s4;
 
   function automatic signed [G1_W-1:0] ext_term;
@@ -337,8 +338,7 @@ module dbd_det_corr (
     ) + ext_grp2(
         grp2_im[5]
     );
-    power_s3 <= power_new;
-    power_s4 <= power_s3;
+    power_s4 <= power_new;
   end
 
   // METRIC AND THRESHOLD

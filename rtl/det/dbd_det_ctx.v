@@ -334,11 +334,15 @@ module dbd_det_ctx (
   // TIMING STEP
   // The loop output of each carrier's next step is read ahead from the ring, by the slot after
   // the carrier's current symbol, so the step adds registers only. The step 2^17 + v lies in
-  // 2^17 +- 2^15, so the low bits are added and the carry picks one of two upper sums.
+  // 2^17 +- 2^15, so the low bits are added and the carry picks the upper bits or their increment.
+  // The increment is registered a clock ahead. It is current for every step, because a carrier's
+  // steps are at least two clocks apart and its first step comes two clocks after the burst start.
   localparam STEP_W = DET_FRAC_W + 2;
+  localparam HIGH_W = DET_POS_W - STEP_W;
 
   reg  [ DBD_NCAR-1:0] step_hot;
   wire [DET_POS_W-1:0] step_pos [0:DBD_NCAR-1];
+  reg  [   HIGH_W-1:0] high_inc [0:DBD_NCAR-1];
 
   genvar gs;
   generate
@@ -346,9 +350,13 @@ module dbd_det_ctx (
       wire signed [DET_V_W-1:0] v = $signed(loop_rd_v[gs*DET_V_W+:DET_V_W]);
       wire [STEP_W-1:0] step = 18'h2_0000 + {{(STEP_W - DET_V_W) {v[DET_V_W-1]}}, v};
       wire [STEP_W:0] low = {1'b0, pos[gs][STEP_W-1:0]} + {1'b0, step};
-      wire [DET_POS_W-STEP_W-1:0] high = pos[gs][DET_POS_W-1:STEP_W];
-      wire [DET_POS_W-STEP_W-1:0] high_inc = high + 1'b1;
-      assign step_pos[gs] = {low[STEP_W] ? high_inc : high, low[STEP_W-1:0]};
+      wire [HIGH_W-1:0] high = pos[gs][DET_POS_W-1:STEP_W];
+
+      always @(posedge clk) begin
+        high_inc[gs] <= high + 1'b1;
+      end
+
+      assign step_pos[gs] = {low[STEP_W] ? high_inc[gs] : high, low[STEP_W-1:0]};
     end
   endgenerate
 
