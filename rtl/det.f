@@ -1,5 +1,6 @@
 rtl/common/dbd_ram_sp.v
 rtl/common/dbd_ram_1r1w.v
+rtl/common/dbd_mult.v
 rtl/det/dbd_det_buf.v
 rtl/det/dbd_det_winq.v
 rtl/det/dbd_det_corr.v

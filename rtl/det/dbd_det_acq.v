@@ -51,7 +51,7 @@ module dbd_det_acq (
   localparam ST_DIV = 3'd4;
   localparam ST_DRAIN = 3'd5;
   localparam ST_RESULT = 3'd6;
-  localparam DRAIN_CLOCKS = 4'd12;
+  localparam DRAIN_CLOCKS = 4'd13;  // correlator latency after the last sample fed
 
   integer c;
   integer k;

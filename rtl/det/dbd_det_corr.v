@@ -33,35 +33,35 @@ module dbd_det_corr (
   localparam NG1 = 24;
   localparam NG2 = 6;
   localparam SQ_W = 2 * DET_C_W;
-  localparam STAGES = 14;
+  localparam STAGES = 15;
 
-  integer                     k;
-  integer                     kt;
-  integer                     k2;
-  integer                     k3;
+  integer                      k;
+  integer                      kt;
+  integer                      k2;
+  integer                      k3;
 
   // SIDE BAND
-  reg        [    STAGES-1:0] valid_pipe;
-  reg        [    STAGES-1:0] last_pipe;
-  reg        [ DET_TAU_W-1:0] tau_pipe   [0:STAGES-1];
+  reg         [    STAGES-1:0] valid_pipe;
+  reg         [    STAGES-1:0] last_pipe;
+  reg         [ DET_TAU_W-1:0] tau_pipe   [0:STAGES-1];
 
   // HISTORY AND PRODUCTS
-  reg signed [DBD_SAMP_W-1:0] hist1_i;
-  reg signed [DBD_SAMP_W-1:0] hist1_q;
-  reg signed [DBD_SAMP_W-1:0] hist2_i;
-  reg signed [DBD_SAMP_W-1:0] hist2_q;
-  reg        [           1:0] seen;
-  reg signed [    PROD_W-1:0] prod_ii;
-  reg signed [    PROD_W-1:0] prod_qq;
-  reg signed [    PROD_W-1:0] prod_qi;
-  reg signed [    PROD_W-1:0] prod_iq;
+  reg signed  [DBD_SAMP_W-1:0] hist1_i;
+  reg signed  [DBD_SAMP_W-1:0] hist1_q;
+  reg signed  [DBD_SAMP_W-1:0] hist2_i;
+  reg signed  [DBD_SAMP_W-1:0] hist2_q;
+  reg         [           1:0] seen;
+  wire signed [    PROD_W-1:0] prod_ii;
+  wire signed [    PROD_W-1:0] prod_qq;
+  wire signed [    PROD_W-1:0] prod_qi;
+  wire signed [    PROD_W-1:0] prod_iq;
 
   // The input sample is registered first, so the products start from flops.
-  reg                         r_valid;
-  reg signed [DBD_SAMP_W-1:0] r_i;
-  reg signed [DBD_SAMP_W-1:0] r_q;
-  reg        [ DET_TAU_W-1:0] r_tau;
-  reg                         r_last;
+  reg                          r_valid;
+  reg signed  [DBD_SAMP_W-1:0] r_i;
+  reg signed  [DBD_SAMP_W-1:0] r_q;
+  reg         [ DET_TAU_W-1:0] r_tau;
+  reg                          r_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,11 +98,48 @@ module dbd_det_corr (
       hist2_i <= hist1_i;
       hist2_q <= hist1_q;
     end
-    prod_ii <= hist2_i * r_i;
-    prod_qq <= hist2_q * r_q;
-    prod_qi <= hist2_q * r_i;
-    prod_iq <= hist2_i * r_q;
   end
+
+  // The products take two clocks, so the differential sample is written at stage 1.
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_ii (
+      .clk    (clk),
+      .a      (hist2_i),
+      .b      (r_i),
+      .product(prod_ii)
+  );
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_qq (
+      .clk    (clk),
+      .a      (hist2_q),
+      .b      (r_q),
+      .product(prod_qq)
+  );
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_qi (
+      .clk    (clk),
+      .a      (hist2_q),
+      .b      (r_i),
+      .product(prod_qi)
+  );
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_iq (
+      .clk    (clk),
+      .a      (hist2_i),
+      .b      (r_q),
+      .product(prod_iq)
+  );
 
   // DIFFERENTIAL SAMPLE
   // The shift to 18 bits rounds to nearest, because a floor would add a coherent bias to the correlation.
@@ -135,7 +172,7 @@ module dbd_det_corr (
       for (k = 0; k < DET_DLINE; k = k + 1) begin
         dline[k] <= {2 * DET_D_W{1'b0}};
       end
-    end else if (valid_pipe[0]) begin
+    end else if (valid_pipe[1]) begin
       dline[0] <= {clamp_d(shr_im), clamp_d(shr_re)};
       for (k = 1; k < DET_DLINE; k = k + 1) begin
         dline[k] <= dline[k-1];
@@ -212,7 +249,7 @@ module dbd_det_corr (
       power_even <= {DET_C_W{1'b0}};
       power_odd  <= {DET_C_W{1'b0}};
       parity     <= 1'b0;
-    end else if (valid_pipe[3]) begin
+    end else if (valid_pipe[4]) begin
       parity <= !parity;
       if (parity) begin
         power_odd <= power_new;
