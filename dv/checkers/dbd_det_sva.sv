@@ -267,6 +267,7 @@ module dbd_det_interp_sva (
     input logic rst_n,
     input logic in_valid,
     input logic s_valid,
+    input logic m_valid,
     input logic a_valid,
     input logic b_valid,
     input logic out_valid
@@ -279,8 +280,10 @@ module dbd_det_interp_sva (
   // STAGE ORDER
   a_coef_stage :
   assert property (s_valid |-> $past(in_valid));
+  a_partial_stage :
+  assert property (m_valid |-> $past(s_valid));
   a_product_stage :
-  assert property (a_valid |-> $past(s_valid));
+  assert property (a_valid |-> $past(m_valid));
   a_sum_stage :
   assert property (b_valid |-> $past(a_valid));
   a_output_stage :
@@ -293,6 +296,7 @@ bind dbd_det_interp dbd_det_interp_sva u_interp_sva (
     .rst_n    (rst_n),
     .in_valid (in_valid),
     .s_valid  (s_valid),
+    .m_valid  (m_valid),
     .a_valid  (a_valid),
     .b_valid  (b_valid),
     .out_valid(out_valid)
@@ -348,7 +352,8 @@ module dbd_det_gardner_sva (
     input logic g3_valid,
     input logic g4_valid,
     input logic g5_valid,
-    input logic g6_valid
+    input logic g6_valid,
+    input logic g7_valid
 );
 
   default clocking cb @(posedge clk);
@@ -358,16 +363,18 @@ module dbd_det_gardner_sva (
   // STAGE ORDER
   a_difference_stage :
   assert property (g1_valid |-> $past(in_valid && in_loop));
-  a_product_stage :
+  a_partial_stage :
   assert property (g2_valid |-> $past(g1_valid));
-  a_error_stage :
+  a_product_stage :
   assert property (g3_valid |-> $past(g2_valid));
-  a_terms_stage :
+  a_error_stage :
   assert property (g4_valid |-> $past(g3_valid));
-  a_integrator_stage :
+  a_terms_stage :
   assert property (g5_valid |-> $past(g4_valid));
-  a_output_stage :
+  a_integrator_stage :
   assert property (g6_valid |-> $past(g5_valid));
+  a_output_stage :
+  assert property (g7_valid |-> $past(g6_valid));
 
 endmodule
 
@@ -381,7 +388,8 @@ bind dbd_det_gardner dbd_det_gardner_sva u_gardner_sva (
     .g3_valid(g3_valid),
     .g4_valid(g4_valid),
     .g5_valid(g5_valid),
-    .g6_valid(g6_valid)
+    .g6_valid(g6_valid),
+    .g7_valid(g7_valid)
 );
 
 // POSITION STEP

@@ -61,38 +61,62 @@ module dbd_det_gardner (
   end
 
   // PRODUCTS
-  reg                        g2_valid;
-  reg        [DBD_CAR_W-1:0] g2_car;
-  reg        [          2:0] g2_slot;
-  reg signed [   PROD_W-1:0] g2_prod_i;
-  reg signed [   PROD_W-1:0] g2_prod_q;
+  // Each product takes two clocks, and the side band follows in stages 2 and 3.
+  reg                         g2_valid;
+  reg         [DBD_CAR_W-1:0] g2_car;
+  reg         [          2:0] g2_slot;
+  reg                         g3_valid;
+  reg         [DBD_CAR_W-1:0] g3_car;
+  reg         [          2:0] g3_slot;
+  wire signed [   PROD_W-1:0] g3_prod_i;
+  wire signed [   PROD_W-1:0] g3_prod_q;
 
   always @(posedge clk) begin
-    g2_car    <= g1_car;
-    g2_slot   <= g1_slot;
-    g2_prod_i <= $signed({g1_h_i[DBD_SAMP_W-1], g1_h_i}) * g1_diff_i;
-    g2_prod_q <= $signed({g1_h_q[DBD_SAMP_W-1], g1_h_q}) * g1_diff_q;
+    g2_car  <= g1_car;
+    g2_slot <= g1_slot;
+    g3_car  <= g2_car;
+    g3_slot <= g2_slot;
   end
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DIFF_W)
+  ) u_mult_i (
+      .clk    (clk),
+      .a      (g1_h_i),
+      .b      (g1_diff_i),
+      .product(g3_prod_i)
+  );
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DIFF_W)
+  ) u_mult_q (
+      .clk    (clk),
+      .a      (g1_h_q),
+      .b      (g1_diff_q),
+      .product(g3_prod_q)
+  );
 
   // ERROR
   // The scaling shift drops the low bits of the error sum.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] err_sum = $signed(
-      {g2_prod_i[PROD_W-1], g2_prod_i}
+      {g3_prod_i[PROD_W-1], g3_prod_i}
   ) + $signed(
-      {g2_prod_q[PROD_W-1], g2_prod_q}
+      {g3_prod_q[PROD_W-1], g3_prod_q}
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg g3_valid;
-  reg [DBD_CAR_W-1:0] g3_car;
-  reg [2:0] g3_slot;
-  reg signed [DET_ERR_W-1:0] g3_err;
+  reg g4_valid;
+  reg [DBD_CAR_W-1:0] g4_car;
+  reg [2:0] g4_slot;
+  reg signed [DET_ERR_W-1:0] g4_err;
 
   always @(posedge clk) begin
-    g3_car  <= g2_car;
-    g3_slot <= g2_slot;
-    g3_err  <= $signed(err_sum[SUM_W-1:DET_ERR_SHIFT]);
+    g4_car  <= g3_car;
+    g4_slot <= g3_slot;
+    g4_err  <= $signed(err_sum[SUM_W-1:DET_ERR_SHIFT]);
   end
 
   // LOOP FILTER
@@ -144,51 +168,51 @@ module dbd_det_gardner (
     end
   endgenerate
 
-  wire       [          7:0] loop_cfg = loop_of[g3_car];
+  wire       [          7:0] loop_cfg = loop_of[g4_car];
 
-  reg                        g4_valid;
-  reg        [DBD_CAR_W-1:0] g4_car;
-  reg        [          2:0] g4_slot;
-  reg signed [   WIDE_W-1:0] g4_kp;
-  reg signed [   WIDE_W-1:0] g4_ki;
+  reg                        g5_valid;
+  reg        [DBD_CAR_W-1:0] g5_car;
+  reg        [          2:0] g5_slot;
+  reg signed [   WIDE_W-1:0] g5_kp;
+  reg signed [   WIDE_W-1:0] g5_ki;
 
   always @(posedge clk) begin
-    g4_car  <= g3_car;
-    g4_slot <= g3_slot;
-    g4_kp   <= round_shift(g3_err, loop_cfg[3:0]);
-    g4_ki   <= round_shift(g3_err, loop_cfg[7:4]);
+    g5_car  <= g4_car;
+    g5_slot <= g4_slot;
+    g5_kp   <= round_shift(g4_err, loop_cfg[3:0]);
+    g5_ki   <= round_shift(g4_err, loop_cfg[7:4]);
   end
 
   wire signed [WIDE_W-1:0] integ_wide = $signed(
-      {{(WIDE_W - DET_V_W) {integ[g4_car][DET_V_W-1]}}, integ[g4_car]}
+      {{(WIDE_W - DET_V_W) {integ[g5_car][DET_V_W-1]}}, integ[g5_car]}
   );
-  wire signed [DET_V_W-1:0] integ_new = clamp_v(integ_wide + g4_ki);
-  reg g5_valid;
-  reg [DBD_CAR_W-1:0] g5_car;
-  reg [2:0] g5_slot;
-  reg signed [DET_V_W-1:0] g5_integ;
-  reg signed [WIDE_W-1:0] g5_kp;
-
-  always @(posedge clk) begin
-    g5_car   <= g4_car;
-    g5_slot  <= g4_slot;
-    g5_integ <= integ_new;
-    g5_kp    <= g4_kp;
-  end
-
-  wire signed [WIDE_W-1:0] g5_integ_wide = $signed(
-      {{(WIDE_W - DET_V_W) {g5_integ[DET_V_W-1]}}, g5_integ}
-  );
-
+  wire signed [DET_V_W-1:0] integ_new = clamp_v(integ_wide + g5_ki);
   reg g6_valid;
   reg [DBD_CAR_W-1:0] g6_car;
   reg [2:0] g6_slot;
-  reg [DET_V_W-1:0] g6_v;
+  reg signed [DET_V_W-1:0] g6_integ;
+  reg signed [WIDE_W-1:0] g6_kp;
 
   always @(posedge clk) begin
-    g6_car  <= g5_car;
-    g6_slot <= g5_slot;
-    g6_v    <= $unsigned(clamp_v(g5_integ_wide + g5_kp));
+    g6_car   <= g5_car;
+    g6_slot  <= g5_slot;
+    g6_integ <= integ_new;
+    g6_kp    <= g5_kp;
+  end
+
+  wire signed [WIDE_W-1:0] g6_integ_wide = $signed(
+      {{(WIDE_W - DET_V_W) {g6_integ[DET_V_W-1]}}, g6_integ}
+  );
+
+  reg g7_valid;
+  reg [DBD_CAR_W-1:0] g7_car;
+  reg [2:0] g7_slot;
+  reg [DET_V_W-1:0] g7_v;
+
+  always @(posedge clk) begin
+    g7_car  <= g6_car;
+    g7_slot <= g6_slot;
+    g7_v    <= $unsigned(clamp_v(g6_integ_wide + g6_kp));
   end
 
   wire g1_kill = clear_valid && clear_car == g1_car;
@@ -197,6 +221,7 @@ module dbd_det_gardner (
   wire g4_kill = clear_valid && clear_car == g4_car;
   wire g5_kill = clear_valid && clear_car == g5_car;
   wire g6_kill = clear_valid && clear_car == g6_car;
+  wire g7_kill = clear_valid && clear_car == g7_car;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +231,7 @@ module dbd_det_gardner (
       g4_valid <= 1'b0;
       g5_valid <= 1'b0;
       g6_valid <= 1'b0;
+      g7_valid <= 1'b0;
       for (c = 0; c < DBD_NCAR; c = c + 1) begin
         integ[c] <= {DET_V_W{1'b0}};
         for (s = 0; s < DET_RING; s = s + 1) begin
@@ -219,11 +245,12 @@ module dbd_det_gardner (
       g4_valid <= g3_valid && !g3_kill;
       g5_valid <= g4_valid && !g4_kill;
       g6_valid <= g5_valid && !g5_kill;
-      if (g4_valid && !g4_kill) begin
-        integ[g4_car] <= integ_new;
+      g7_valid <= g6_valid && !g6_kill;
+      if (g5_valid && !g5_kill) begin
+        integ[g5_car] <= integ_new;
       end
-      if (g6_valid && !g6_kill) begin
-        ring[{g6_car, g6_slot}] <= g6_v;
+      if (g7_valid && !g7_kill) begin
+        ring[{g7_car, g7_slot}] <= g7_v;
       end
 
       if (clear_valid) begin

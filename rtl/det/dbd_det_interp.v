@@ -22,7 +22,6 @@ module dbd_det_interp (
   localparam ACC_W = PROD_W + 2;
   localparam NTAP = 4;
 
-  integer                       j;
 
   // COEFFICIENTS
   // The samples arrive a clock after mu, so the weights are registered to meet them.
@@ -41,37 +40,68 @@ module dbd_det_interp (
 
   // PRODUCTS
   // Sample s of in_samples is r(n - 2 + s), one clock after in_valid. The on-time point uses
-  // s = 1..4, the mid-point s = 0..3.
-  reg signed [PROD_W-1:0] prod_yi [0:NTAP-1];
-  reg signed [PROD_W-1:0] prod_yq [0:NTAP-1];
-  reg signed [PROD_W-1:0] prod_hi [0:NTAP-1];
-  reg signed [PROD_W-1:0] prod_hq [0:NTAP-1];
-  reg                     a_valid;
+  // s = 1..4, the mid-point s = 0..3. Each product takes two clocks.
+  wire signed [PROD_W-1:0] prod_yi [0:NTAP-1];
+  wire signed [PROD_W-1:0] prod_yq [0:NTAP-1];
+  wire signed [PROD_W-1:0] prod_hi [0:NTAP-1];
+  wire signed [PROD_W-1:0] prod_hq [0:NTAP-1];
+  reg                      m_valid;
+  reg                      a_valid;
 
-  always @(posedge clk) begin
-    for (j = 0; j < NTAP; j = j + 1) begin
-      prod_yi[j] <= $signed(
-          coef[j*DET_COEF_W+:DET_COEF_W]
-      ) * $signed(
-          in_samples[(j+1)*DET_SAMPLE_W+:DBD_SAMP_W]
+  genvar gt;
+  generate
+    for (gt = 0; gt < NTAP; gt = gt + 1) begin : g_tap
+      wire signed [DET_COEF_W-1:0] weight = $signed(coef[gt*DET_COEF_W+:DET_COEF_W]);
+      wire signed [DBD_SAMP_W-1:0] on_i = $signed(in_samples[(gt+1)*DET_SAMPLE_W+:DBD_SAMP_W]);
+      wire signed [DBD_SAMP_W-1:0] on_q = $signed(
+          in_samples[(gt+1)*DET_SAMPLE_W+DBD_SAMP_W+:DBD_SAMP_W]
       );
-      prod_yq[j] <= $signed(
-          coef[j*DET_COEF_W+:DET_COEF_W]
-      ) * $signed(
-          in_samples[(j+1)*DET_SAMPLE_W+DBD_SAMP_W+:DBD_SAMP_W]
+      wire signed [DBD_SAMP_W-1:0] mid_i = $signed(in_samples[gt*DET_SAMPLE_W+:DBD_SAMP_W]);
+      wire signed [DBD_SAMP_W-1:0] mid_q = $signed(
+          in_samples[gt*DET_SAMPLE_W+DBD_SAMP_W+:DBD_SAMP_W]
       );
-      prod_hi[j] <= $signed(
-          coef[j*DET_COEF_W+:DET_COEF_W]
-      ) * $signed(
-          in_samples[j*DET_SAMPLE_W+:DBD_SAMP_W]
+
+      dbd_mult #(
+          .A_W(DET_COEF_W),
+          .B_W(DBD_SAMP_W)
+      ) u_mult_yi (
+          .clk    (clk),
+          .a      (weight),
+          .b      (on_i),
+          .product(prod_yi[gt])
       );
-      prod_hq[j] <= $signed(
-          coef[j*DET_COEF_W+:DET_COEF_W]
-      ) * $signed(
-          in_samples[j*DET_SAMPLE_W+DBD_SAMP_W+:DBD_SAMP_W]
+
+      dbd_mult #(
+          .A_W(DET_COEF_W),
+          .B_W(DBD_SAMP_W)
+      ) u_mult_yq (
+          .clk    (clk),
+          .a      (weight),
+          .b      (on_q),
+          .product(prod_yq[gt])
+      );
+
+      dbd_mult #(
+          .A_W(DET_COEF_W),
+          .B_W(DBD_SAMP_W)
+      ) u_mult_hi (
+          .clk    (clk),
+          .a      (weight),
+          .b      (mid_i),
+          .product(prod_hi[gt])
+      );
+
+      dbd_mult #(
+          .A_W(DET_COEF_W),
+          .B_W(DBD_SAMP_W)
+      ) u_mult_hq (
+          .clk    (clk),
+          .a      (weight),
+          .b      (mid_q),
+          .product(prod_hq[gt])
       );
     end
-  end
+  endgenerate
 
   // SUMS
   function automatic signed [ACC_W-1:0] ext;
@@ -118,12 +148,14 @@ module dbd_det_interp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_valid   <= 1'b0;
+      m_valid   <= 1'b0;
       a_valid   <= 1'b0;
       b_valid   <= 1'b0;
       out_valid <= 1'b0;
     end else begin
       s_valid   <= in_valid;
-      a_valid   <= s_valid;
+      m_valid   <= s_valid;
+      a_valid   <= m_valid;
       b_valid   <= a_valid;
       out_valid <= b_valid;
     end

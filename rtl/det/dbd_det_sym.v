@@ -34,7 +34,7 @@ module dbd_det_sym (
   `include "dbd_det_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DEPTH = 4;
+  localparam DEPTH = 5;
   localparam SIDE_W = DBD_CAR_W + DET_OP_W + DBD_KIND_W + 1 + 2 + DET_BB_AW + 1 + 3;
 
   integer k;
@@ -75,9 +75,7 @@ module dbd_det_sym (
 
   // BURST BUFFER
   wire [DET_SAMPLE_W-1:0] bb_rdata;
-  reg  [DET_SAMPLE_W-1:0] bb_data_d;
-  reg  [DET_SAMPLE_W-1:0] bb_data_dd;
-  reg  [DET_SAMPLE_W-1:0] bb_data_ddd;
+  reg  [DET_SAMPLE_W-1:0] bb_delay                                   [0:DEPTH-2];
   wire                    p4_keep = p4_valid && p4_op == DET_OP_KEEP;
 
   dbd_ram_1r1w #(
@@ -95,9 +93,10 @@ module dbd_det_sym (
   );
 
   always @(posedge clk) begin
-    bb_data_d   <= bb_rdata;
-    bb_data_dd  <= bb_data_d;
-    bb_data_ddd <= bb_data_dd;
+    bb_delay[0] <= bb_rdata;
+    for (k = 1; k < DEPTH - 1; k = k + 1) begin
+      bb_delay[k] <= bb_delay[k-1];
+    end
   end
 
   // OUTPUT
@@ -125,8 +124,8 @@ module dbd_det_sym (
       det_sym_tag   <= p4_tag;
       case (p4_op)
         DET_OP_SEND: begin
-          det_sym_i <= bb_data_ddd[DBD_SAMP_W-1:0];
-          det_sym_q <= bb_data_ddd[DET_SAMPLE_W-1:DBD_SAMP_W];
+          det_sym_i <= bb_delay[DEPTH-2][DBD_SAMP_W-1:0];
+          det_sym_q <= bb_delay[DEPTH-2][DET_SAMPLE_W-1:DBD_SAMP_W];
         end
         DET_OP_COMPUTE: begin
           det_sym_i <= y_i;
