@@ -157,13 +157,14 @@ The span is the samples ``s0 = p0 - 2W - 1`` to ``s1 = p0 + 2W + 2 L0 - 1``, whi
 Filter delay and search half-width
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The marked sample leaves the matched filter with content older than the strobe by the group delay tau of the down-converter, Farrow and RRC filters (see the matched-filter note), so a burst planned at ``start`` appears about ``2 tau / T`` samples after ``M + 2 start``.
-We take that delay out of the search with F, and W then has to cover only what is not known in advance.
-Software sets F from the tau of a Farrow fraction of 1/2, with r = e = 0:
+The marked sample leaves the matched filter with content older than its strobe by the group delay of the down-converter, Farrow and RRC filters, which the matched-filter note gives in clocks as tau.
+A burst planned at ``start`` therefore appears about ``2 tau / T`` samples after ``M + 2 start``, with T the symbol period in clocks (80 MHz over the symbol rate).
+F takes that delay out of the search, so W has to cover only what is not known in advance.
+Software computes F from tau with mu = 1/2 and r = e = 0:
 
     ``F = round(2 (8 (2^D - 1) + 1.5 2^D + 8 T) / T) = 16 + round((19 2^D - 16) / T)``
 
-with D = ``cfg_car_decim`` and T the symbol period in clocks (80 MHz over the symbol rate).
+with D = ``cfg_car_decim``.
 F lies between 19 and 25 over the rates of the block, for example 20 at 16 Msym/s (D = 1), 23 at 1 Msym/s (D = 5) and 24 at 0.25 Msym/s (D = 7).
 
 The preamble of a burst that is on time then lies within ``1/2 + 3 2^D / T`` samples of p0:
@@ -172,12 +173,12 @@ The preamble of a burst that is on time then lies within ``1/2 + 3 2^D / T`` sam
 * ``3 2^D / T`` for the terms r, mu and e of tau, which move it by less than ``1.5 2^D`` clocks either way from the value F is computed from.
 
 A burst with a timing error of u symbols moves a further 2u samples.
-The peak must lie within ``tau = -2W .. 2W``, so the smallest legal W is
+The preamble must lie within the searched offsets -2W to 2W, so the smallest legal W is
 
     ``W_min = ceil(1/4 + 1.5 2^D / T + u)``.
 
 Because the ddc output has 2 to 4 samples per symbol, ``2^D / T`` is at most 1/2, so ``W_min = 1`` for every carrier when u = 0, and W = 0 is never legal.
-The scenario software allows u = 1/2 symbol, which gives W = 2 at every rate of the block.
+A timing error of up to half a symbol gives W = 2 at every rate of the block, which is what the top-level scenarios program.
 A larger W is legal up to the bound of the plan scan (see the burst time plan note), and it costs 4 engine clocks per symbol of W.
 
 Acquisition engine
@@ -225,7 +226,7 @@ With ``a = G(tau* - 1)``, ``b = G(tau*)``, ``c = G(tau* + 1)``, ``num = c - a`` 
 
 The detected burst starts at ``n_det = p0 + tau*`` with timing ``det_bst_timing = 256 tau* + delta`` (1/256 sample) and preamble position ``pos_0 = 2^16 n_det + 256 delta`` (2^-16 sample).
 ``E(c)`` becomes ``n_det + 2 L0``. The window's fields, ``n_det``, ``pos_0`` and the timing go to the carrier's burst slot, which holds one burst until the symbol stream starts it.
-The engine needs about ``2 L0 + 4W + 52`` clocks per window, or ``2 L0 + 4W + 18`` when nothing is detected.
+The engine needs about ``2 L0 + 4W + 53`` clocks per window, or ``2 L0 + 4W + 19`` when nothing is detected.
 
 Symbol timing
 ~~~~~~~~~~~~~
