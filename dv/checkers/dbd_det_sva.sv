@@ -223,6 +223,7 @@ module dbd_det_corr_sva #(
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              clear,
     input logic              in_valid,
     input logic              r_valid,
     input logic [STAGES-1:0] valid_pipe,
@@ -241,6 +242,10 @@ module dbd_det_corr_sva #(
   a_output_stage :
   assert property (out_valid |-> $past(valid_pipe[STAGES-1]));
 
+  // A new window finds the pipeline empty, which the drain clocks of the engine must ensure.
+  a_empty_at_clear :
+  assert property (clear |-> valid_pipe == '0 && !r_valid);
+
   genvar s;
   generate
     for (s = 1; s < STAGES; s++) begin : g_stage
@@ -256,6 +261,7 @@ bind dbd_det_corr dbd_det_corr_sva #(
 ) u_corr_sva (
     .clk       (clk),
     .rst_n     (rst_n),
+    .clear     (clear),
     .in_valid  (in_valid),
     .r_valid   (r_valid),
     .valid_pipe(valid_pipe),
