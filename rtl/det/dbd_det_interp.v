@@ -25,9 +25,9 @@ module dbd_det_interp (
 
   // COEFFICIENTS
   // The samples arrive a clock after mu, so the weights are registered to meet them.
-  wire    [NTAP*DET_COEF_W-1:0] rom_coef;
-  reg     [NTAP*DET_COEF_W-1:0] coef;
-  reg                           s_valid;
+  wire [NTAP*DET_COEF_W-1:0] rom_coef;
+  reg  [NTAP*DET_COEF_W-1:0] coef;
+  reg                        s_valid;
 
   dbd_det_interp_rom u_rom (
       .mu  (in_mu),
