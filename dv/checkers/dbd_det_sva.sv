@@ -32,10 +32,19 @@ module dbd_det_sva (
     input logic         acq_req,
     input logic         acq_gnt,
     input logic [  2:0] acq_car,
-    input logic [ 29:0] acq_word
+    input logic [ 29:0] acq_word,
+    input logic         iss_valid,
+    input logic [  2:0] iss_car,
+    input logic [  1:0] iss_op,
+    input logic         iss_loop,
+    input logic         loop_clear_valid,
+    input logic [  2:0] loop_clear_car,
+    input logic         ring_write,
+    input logic [  2:0] ring_car
 );
 
   `include "dbd_defs.vh"
+  `include "dbd_det_defs.vh"
 
   localparam TRK_CREDITS = 136;
   localparam PRE_CREDITS = 2;
@@ -164,6 +173,41 @@ module dbd_det_sva (
   a_acq_alone :
   assert property (acq_gnt |-> !fill_req && !wr_busy);
 
+  // GARDNER LOOP DELAY
+  // The step after symbol i reads the loop output of symbol i - 7 from the ring in the clock
+  // before the issue of symbol i, so at that issue at most six loop symbols of the carrier may
+  // still be on their way to the ring. The loop path has no spare clock.
+  int loop_issued[8];
+  int loop_written[8];
+  int loop_seen[8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 8; c++) begin
+        loop_issued[c]  <= 0;
+        loop_written[c] <= 0;
+        loop_seen[c]    <= 0;
+      end
+    end else begin
+      for (int c = 0; c < 8; c++) begin
+        loop_seen[c] <= loop_written[c];
+        if (loop_clear_valid && loop_clear_car == c) begin
+          loop_issued[c]  <= 0;
+          loop_written[c] <= 0;
+          loop_seen[c]    <= 0;
+        end else begin
+          loop_issued[c]  <= loop_issued[c] + int'(iss_valid && iss_loop && iss_car == c);
+          loop_written[c] <= loop_written[c] + int'(ring_write && ring_car == c);
+        end
+      end
+    end
+  end
+
+  wire iss_compute = iss_valid && (iss_op == DET_OP_KEEP || iss_op == DET_OP_COMPUTE);
+
+  a_loop_in_time :
+  assert property (iss_compute |-> loop_issued[iss_car] - loop_seen[iss_car] <= 6);
+
   // CONFIGURATION BUS
   a_cfg_answer :
   assert property ($rose(cfg_det_valid) |=> det_cfg_ready);
@@ -181,39 +225,47 @@ module dbd_det_sva (
 endmodule
 
 bind dbd_det dbd_det_sva u_det_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .btp_win_valid (btp_win_valid),
-    .det_evt0_valid(det_evt0_valid),
-    .queue_count   (queue_count),
-    .det_sym_valid (det_sym_valid),
-    .det_sym_car   (det_sym_car),
-    .det_sym_kind  (det_sym_kind),
-    .det_sym_last  (det_sym_last),
-    .det_bst_valid (det_bst_valid),
-    .det_bst_car   (det_bst_car),
-    .hdr_free      (hdr_free),
-    .lre_pre_cred  (lre_pre_cred),
-    .trk_cred_valid(trk_cred_valid),
-    .trk_cred_car  (trk_cred_car),
-    .cfg_det_valid (cfg_det_valid),
-    .det_cfg_ready (det_cfg_ready),
-    .cfg_car_rsize (cfg_car_rsize),
-    .cfg_car_en    (cfg_car_en),
-    .buf_nw        (buf_nw),
-    .buf_filled    (buf_filled),
-    .mark_valid    (mark_valid),
-    .mark_missed   (mark_missed),
-    .wr_busy       (wr_busy),
-    .fill_req      (fill_req),
-    .fill_gnt      (fill_gnt),
-    .fill_ovr      (fill_ovr),
-    .fill_car      (fill_car),
-    .fill_word     (fill_word),
-    .acq_req       (acq_req),
-    .acq_gnt       (acq_gnt),
-    .acq_car       (acq_car),
-    .acq_word      (acq_word)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .btp_win_valid   (btp_win_valid),
+    .det_evt0_valid  (det_evt0_valid),
+    .queue_count     (queue_count),
+    .det_sym_valid   (det_sym_valid),
+    .det_sym_car     (det_sym_car),
+    .det_sym_kind    (det_sym_kind),
+    .det_sym_last    (det_sym_last),
+    .det_bst_valid   (det_bst_valid),
+    .det_bst_car     (det_bst_car),
+    .hdr_free        (hdr_free),
+    .lre_pre_cred    (lre_pre_cred),
+    .trk_cred_valid  (trk_cred_valid),
+    .trk_cred_car    (trk_cred_car),
+    .cfg_det_valid   (cfg_det_valid),
+    .det_cfg_ready   (det_cfg_ready),
+    .cfg_car_rsize   (cfg_car_rsize),
+    .cfg_car_en      (cfg_car_en),
+    .buf_nw          (buf_nw),
+    .buf_filled      (buf_filled),
+    .mark_valid      (mark_valid),
+    .mark_missed     (mark_missed),
+    .wr_busy         (wr_busy),
+    .fill_req        (fill_req),
+    .fill_gnt        (fill_gnt),
+    .fill_ovr        (fill_ovr),
+    .fill_car        (fill_car),
+    .fill_word       (fill_word),
+    .acq_req         (acq_req),
+    .acq_gnt         (acq_gnt),
+    .acq_car         (acq_car),
+    .acq_word        (acq_word),
+    .iss_valid       (iss_valid),
+    .iss_car         (iss_car),
+    .iss_op          (iss_op),
+    .iss_loop        (iss_loop),
+    .loop_clear_valid(loop_clear_valid),
+    .loop_clear_car  (loop_clear_car),
+    .ring_write      (u_gardner.g7_valid && !u_gardner.g7_kill),
+    .ring_car        (u_gardner.g7_car)
 );
 
 // PIPELINE VALIDS
