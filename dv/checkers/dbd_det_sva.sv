@@ -32,10 +32,19 @@ module dbd_det_sva (
     input logic         acq_req,
     input logic         acq_gnt,
     input logic [  2:0] acq_car,
-    input logic [ 29:0] acq_word
+    input logic [ 29:0] acq_word,
+    input logic         iss_valid,
+    input logic [  2:0] iss_car,
+    input logic [  1:0] iss_op,
+    input logic         iss_loop,
+    input logic         loop_clear_valid,
+    input logic [  2:0] loop_clear_car,
+    input logic         ring_write,
+    input logic [  2:0] ring_car
 );
 
   `include "dbd_defs.vh"
+  `include "dbd_det_defs.vh"
 
   localparam TRK_CREDITS = 136;
   localparam PRE_CREDITS = 2;
@@ -164,6 +173,41 @@ module dbd_det_sva (
   a_acq_alone :
   assert property (acq_gnt |-> !fill_req && !wr_busy);
 
+  // GARDNER LOOP DELAY
+  // The step after symbol i reads the loop output of symbol i - 7 from the ring in the clock
+  // before the issue of symbol i, so at that issue at most six loop symbols of the carrier may
+  // still be on their way to the ring. The loop path has no spare clock.
+  int loop_issued[8];
+  int loop_written[8];
+  int loop_seen[8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 8; c++) begin
+        loop_issued[c]  <= 0;
+        loop_written[c] <= 0;
+        loop_seen[c]    <= 0;
+      end
+    end else begin
+      for (int c = 0; c < 8; c++) begin
+        loop_seen[c] <= loop_written[c];
+        if (loop_clear_valid && loop_clear_car == c) begin
+          loop_issued[c]  <= 0;
+          loop_written[c] <= 0;
+          loop_seen[c]    <= 0;
+        end else begin
+          loop_issued[c]  <= loop_issued[c] + int'(iss_valid && iss_loop && iss_car == c);
+          loop_written[c] <= loop_written[c] + int'(ring_write && ring_car == c);
+        end
+      end
+    end
+  end
+
+  wire iss_compute = iss_valid && (iss_op == DET_OP_KEEP || iss_op == DET_OP_COMPUTE);
+
+  a_loop_in_time :
+  assert property (iss_compute |-> loop_issued[iss_car] - loop_seen[iss_car] <= 6);
+
   // CONFIGURATION BUS
   a_cfg_answer :
   assert property ($rose(cfg_det_valid) |=> det_cfg_ready);
@@ -181,37 +225,259 @@ module dbd_det_sva (
 endmodule
 
 bind dbd_det dbd_det_sva u_det_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .btp_win_valid (btp_win_valid),
-    .det_evt0_valid(det_evt0_valid),
-    .queue_count   (queue_count),
-    .det_sym_valid (det_sym_valid),
-    .det_sym_car   (det_sym_car),
-    .det_sym_kind  (det_sym_kind),
-    .det_sym_last  (det_sym_last),
-    .det_bst_valid (det_bst_valid),
-    .det_bst_car   (det_bst_car),
-    .hdr_free      (hdr_free),
-    .lre_pre_cred  (lre_pre_cred),
-    .trk_cred_valid(trk_cred_valid),
-    .trk_cred_car  (trk_cred_car),
-    .cfg_det_valid (cfg_det_valid),
-    .det_cfg_ready (det_cfg_ready),
-    .cfg_car_rsize (cfg_car_rsize),
-    .cfg_car_en    (cfg_car_en),
-    .buf_nw        (buf_nw),
-    .buf_filled    (buf_filled),
-    .mark_valid    (mark_valid),
-    .mark_missed   (mark_missed),
-    .wr_busy       (wr_busy),
-    .fill_req      (fill_req),
-    .fill_gnt      (fill_gnt),
-    .fill_ovr      (fill_ovr),
-    .fill_car      (fill_car),
-    .fill_word     (fill_word),
-    .acq_req       (acq_req),
-    .acq_gnt       (acq_gnt),
-    .acq_car       (acq_car),
-    .acq_word      (acq_word)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .btp_win_valid   (btp_win_valid),
+    .det_evt0_valid  (det_evt0_valid),
+    .queue_count     (queue_count),
+    .det_sym_valid   (det_sym_valid),
+    .det_sym_car     (det_sym_car),
+    .det_sym_kind    (det_sym_kind),
+    .det_sym_last    (det_sym_last),
+    .det_bst_valid   (det_bst_valid),
+    .det_bst_car     (det_bst_car),
+    .hdr_free        (hdr_free),
+    .lre_pre_cred    (lre_pre_cred),
+    .trk_cred_valid  (trk_cred_valid),
+    .trk_cred_car    (trk_cred_car),
+    .cfg_det_valid   (cfg_det_valid),
+    .det_cfg_ready   (det_cfg_ready),
+    .cfg_car_rsize   (cfg_car_rsize),
+    .cfg_car_en      (cfg_car_en),
+    .buf_nw          (buf_nw),
+    .buf_filled      (buf_filled),
+    .mark_valid      (mark_valid),
+    .mark_missed     (mark_missed),
+    .wr_busy         (wr_busy),
+    .fill_req        (fill_req),
+    .fill_gnt        (fill_gnt),
+    .fill_ovr        (fill_ovr),
+    .fill_car        (fill_car),
+    .fill_word       (fill_word),
+    .acq_req         (acq_req),
+    .acq_gnt         (acq_gnt),
+    .acq_car         (acq_car),
+    .acq_word        (acq_word),
+    .iss_valid       (iss_valid),
+    .iss_car         (iss_car),
+    .iss_op          (iss_op),
+    .iss_loop        (iss_loop),
+    .loop_clear_valid(loop_clear_valid),
+    .loop_clear_car  (loop_clear_car),
+    .ring_write      (u_gardner.g7_valid && !u_gardner.g7_kill),
+    .ring_car        (u_gardner.g7_car)
+);
+
+// PIPELINE VALIDS
+// A stage valid is asserted only in the clock after the valid of the stage before it.
+module dbd_det_corr_sva #(
+    parameter STAGES = 14
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              clear,
+    input logic              in_valid,
+    input logic              r_valid,
+    input logic [STAGES-1:0] valid_pipe,
+    input logic              out_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_input_stage :
+  assert property (r_valid |-> $past(in_valid));
+  a_first_stage :
+  assert property (valid_pipe[0] |-> $past(r_valid));
+  a_output_stage :
+  assert property (out_valid |-> $past(valid_pipe[STAGES-1]));
+
+  // A new window finds the pipeline empty, which the drain clocks of the engine must ensure.
+  a_empty_at_clear :
+  assert property (clear |-> valid_pipe == '0 && !r_valid);
+
+  genvar s;
+  generate
+    for (s = 1; s < STAGES; s++) begin : g_stage
+      a_stage :
+      assert property (valid_pipe[s] |-> $past(valid_pipe[s-1]));
+    end
+  endgenerate
+
+endmodule
+
+bind dbd_det_corr dbd_det_corr_sva #(
+    .STAGES(STAGES)
+) u_corr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (clear),
+    .in_valid  (in_valid),
+    .r_valid   (r_valid),
+    .valid_pipe(valid_pipe),
+    .out_valid (out_valid)
+);
+
+module dbd_det_interp_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic s_valid,
+    input logic m_valid,
+    input logic a_valid,
+    input logic b_valid,
+    input logic out_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_coef_stage :
+  assert property (s_valid |-> $past(in_valid));
+  a_partial_stage :
+  assert property (m_valid |-> $past(s_valid));
+  a_product_stage :
+  assert property (a_valid |-> $past(m_valid));
+  a_sum_stage :
+  assert property (b_valid |-> $past(a_valid));
+  a_output_stage :
+  assert property (out_valid |-> $past(b_valid));
+
+endmodule
+
+bind dbd_det_interp dbd_det_interp_sva u_interp_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .s_valid  (s_valid),
+    .m_valid  (m_valid),
+    .a_valid  (a_valid),
+    .b_valid  (b_valid),
+    .out_valid(out_valid)
+);
+
+module dbd_det_sym_sva #(
+    parameter DEPTH = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             iss_valid,
+    input logic [DEPTH-1:0] side_valid,
+    input logic             det_sym_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_first_stage :
+  assert property (side_valid[0] |-> $past(iss_valid));
+  a_output_stage :
+  assert property (det_sym_valid |-> $past(side_valid[DEPTH-1]));
+
+  genvar s;
+  generate
+    for (s = 1; s < DEPTH; s++) begin : g_stage
+      a_stage :
+      assert property (side_valid[s] |-> $past(side_valid[s-1]));
+    end
+  endgenerate
+
+endmodule
+
+bind dbd_det_sym dbd_det_sym_sva #(
+    .DEPTH(DEPTH)
+) u_sym_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .iss_valid    (iss_valid),
+    .side_valid   (side_valid),
+    .det_sym_valid(det_sym_valid)
+);
+
+module dbd_det_gardner_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic in_loop,
+    input logic g1_valid,
+    input logic g2_valid,
+    input logic g3_valid,
+    input logic g4_valid,
+    input logic g5_valid,
+    input logic g6_valid,
+    input logic g7_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STAGE ORDER
+  a_difference_stage :
+  assert property (g1_valid |-> $past(in_valid && in_loop));
+  a_partial_stage :
+  assert property (g2_valid |-> $past(g1_valid));
+  a_product_stage :
+  assert property (g3_valid |-> $past(g2_valid));
+  a_error_stage :
+  assert property (g4_valid |-> $past(g3_valid));
+  a_terms_stage :
+  assert property (g5_valid |-> $past(g4_valid));
+  a_integrator_stage :
+  assert property (g6_valid |-> $past(g5_valid));
+  a_output_stage :
+  assert property (g7_valid |-> $past(g6_valid));
+
+endmodule
+
+bind dbd_det_gardner dbd_det_gardner_sva u_gardner_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(in_valid),
+    .in_loop (in_loop),
+    .g1_valid(g1_valid),
+    .g2_valid(g2_valid),
+    .g3_valid(g3_valid),
+    .g4_valid(g4_valid),
+    .g5_valid(g5_valid),
+    .g6_valid(g6_valid),
+    .g7_valid(g7_valid)
+);
+
+// POSITION STEP
+// The increment of the upper position bits is registered a clock ahead of a step, so a carrier's
+// position must not change in the clock before its step.
+module dbd_det_ctx_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] step_hot,
+    input logic [255:0] pos_int
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STEP AFTER A SETTLED POSITION
+  genvar g;
+  generate
+    for (g = 0; g < 8; g++) begin : g_car
+      a_step_after_settled :
+      assert property (step_hot[g] |-> $stable(pos_int[32*g+:32]));
+    end
+  endgenerate
+
+endmodule
+
+bind dbd_det_ctx dbd_det_ctx_sva u_ctx_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .step_hot(step_hot),
+    .pos_int (pos_int)
 );

@@ -33,35 +33,35 @@ module dbd_det_corr (
   localparam NG1 = 24;
   localparam NG2 = 6;
   localparam SQ_W = 2 * DET_C_W;
-  localparam STAGES = 14;
+  localparam STAGES = 15;
 
-  integer                     k;
-  integer                     kt;
-  integer                     k2;
-  integer                     k3;
+  integer                      k;
+  integer                      kt;
+  integer                      k2;
+  integer                      k3;
 
   // SIDE BAND
-  reg        [    STAGES-1:0] valid_pipe;
-  reg        [    STAGES-1:0] last_pipe;
-  reg        [ DET_TAU_W-1:0] tau_pipe   [0:STAGES-1];
+  reg         [    STAGES-1:0] valid_pipe;
+  reg         [    STAGES-1:0] last_pipe;
+  reg         [ DET_TAU_W-1:0] tau_pipe   [0:STAGES-1];
 
   // HISTORY AND PRODUCTS
-  reg signed [DBD_SAMP_W-1:0] hist1_i;
-  reg signed [DBD_SAMP_W-1:0] hist1_q;
-  reg signed [DBD_SAMP_W-1:0] hist2_i;
-  reg signed [DBD_SAMP_W-1:0] hist2_q;
-  reg        [           1:0] seen;
-  reg signed [    PROD_W-1:0] prod_ii;
-  reg signed [    PROD_W-1:0] prod_qq;
-  reg signed [    PROD_W-1:0] prod_qi;
-  reg signed [    PROD_W-1:0] prod_iq;
+  reg signed  [DBD_SAMP_W-1:0] hist1_i;
+  reg signed  [DBD_SAMP_W-1:0] hist1_q;
+  reg signed  [DBD_SAMP_W-1:0] hist2_i;
+  reg signed  [DBD_SAMP_W-1:0] hist2_q;
+  reg         [           1:0] seen;
+  wire signed [    PROD_W-1:0] prod_ii;
+  wire signed [    PROD_W-1:0] prod_qq;
+  wire signed [    PROD_W-1:0] prod_qi;
+  wire signed [    PROD_W-1:0] prod_iq;
 
   // The input sample is registered first, so the products start from flops.
-  reg                         r_valid;
-  reg signed [DBD_SAMP_W-1:0] r_i;
-  reg signed [DBD_SAMP_W-1:0] r_q;
-  reg        [ DET_TAU_W-1:0] r_tau;
-  reg                         r_last;
+  reg                          r_valid;
+  reg signed  [DBD_SAMP_W-1:0] r_i;
+  reg signed  [DBD_SAMP_W-1:0] r_q;
+  reg         [ DET_TAU_W-1:0] r_tau;
+  reg                          r_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,8 +74,8 @@ module dbd_det_corr (
   end
 
   always @(posedge clk) begin
-    r_i   <= in_i;
-    r_q   <= in_q;
+    r_i   <= $signed(in_i);
+    r_q   <= $signed(in_q);
     r_tau <= in_tau;
   end
 
@@ -98,11 +98,48 @@ module dbd_det_corr (
       hist2_i <= hist1_i;
       hist2_q <= hist1_q;
     end
-    prod_ii <= hist2_i * r_i;
-    prod_qq <= hist2_q * r_q;
-    prod_qi <= hist2_q * r_i;
-    prod_iq <= hist2_i * r_q;
   end
+
+  // The products take two clocks, so the differential sample is written at stage 1.
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_ii (
+      .clk    (clk),
+      .a      (hist2_i),
+      .b      (r_i),
+      .product(prod_ii)
+  );
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_qq (
+      .clk    (clk),
+      .a      (hist2_q),
+      .b      (r_q),
+      .product(prod_qq)
+  );
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_qi (
+      .clk    (clk),
+      .a      (hist2_q),
+      .b      (r_i),
+      .product(prod_qi)
+  );
+
+  dbd_mult #(
+      .A_W(DBD_SAMP_W),
+      .B_W(DBD_SAMP_W)
+  ) u_mult_iq (
+      .clk    (clk),
+      .a      (hist2_i),
+      .b      (r_q),
+      .product(prod_iq)
+  );
 
   // DIFFERENTIAL SAMPLE
   // The shift to 18 bits rounds to nearest, because a floor would add a coherent bias to the correlation.
@@ -112,8 +149,8 @@ module dbd_det_corr (
   wire signed [SUM_W-1:0] sum_re = prod_ii + prod_qq + D_HALF;
   wire signed [SUM_W-1:0] sum_im = prod_qi - prod_iq + D_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_re = sum_re[SUM_W-1:DET_D_SHIFT];
-  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_im = sum_im[SUM_W-1:DET_D_SHIFT];
+  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_re = $signed(sum_re[SUM_W-1:DET_D_SHIFT]);
+  wire signed [SUM_W-DET_D_SHIFT-1:0] shr_im = $signed(sum_im[SUM_W-1:DET_D_SHIFT]);
 
   function automatic [DET_D_W-1:0] clamp_d;
     input signed [SUM_W-DET_D_SHIFT-1:0] x;
@@ -135,7 +172,7 @@ module dbd_det_corr (
       for (k = 0; k < DET_DLINE; k = k + 1) begin
         dline[k] <= {2 * DET_D_W{1'b0}};
       end
-    end else if (valid_pipe[0]) begin
+    end else if (valid_pipe[1]) begin
       dline[0] <= {clamp_d(shr_im), clamp_d(shr_re)};
       for (k = 1; k < DET_DLINE; k = k + 1) begin
         dline[k] <= dline[k-1];
@@ -186,19 +223,21 @@ module dbd_det_corr (
     end
   end
 
-  // The two magnitudes are registered first, and the sum is updated a clock later.
+  // The two magnitudes are registered first, then their difference, and the sum is updated a
+  // clock later, so the accumulator adds two operands only.
   reg [A_W-1:0] mag_new;
   reg [A_W-1:0] mag_drop;
+  reg [A_W:0] power_step;  // signed
   reg [DET_C_W-1:0] power_even;
   reg [DET_C_W-1:0] power_odd;
   reg parity;
   wire [DET_C_W-1:0] power_old = parity ? power_odd : power_even;
-  wire [DET_C_W-1:0] power_new = power_old + {{(DET_C_W - A_W) {1'b0}}, mag_new}
-                               - {{(DET_C_W - A_W) {1'b0}}, mag_drop};
+  wire [DET_C_W-1:0] power_new = power_old + {{(DET_C_W - A_W - 1) {power_step[A_W]}}, power_step};
 
   always @(posedge clk) begin
-    mag_new  <= approx_abs(dline[0]);
-    mag_drop <= approx_abs(drop_d);
+    mag_new    <= approx_abs(dline[0]);
+    mag_drop   <= approx_abs(drop_d);
+    power_step <= {1'b0, mag_new} - {1'b0, mag_drop};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,7 +249,7 @@ module dbd_det_corr (
       power_even <= {DET_C_W{1'b0}};
       power_odd  <= {DET_C_W{1'b0}};
       parity     <= 1'b0;
-    end else if (valid_pipe[2]) begin
+    end else if (valid_pipe[4]) begin
       parity <= !parity;
       if (parity) begin
         power_odd <= power_new;
@@ -246,27 +285,26 @@ module dbd_det_corr (
   reg signed [G2_W-1:0] grp2_im[0:NG2-1];
   reg signed [DET_C_W-1:0] corr_re;
   reg signed [DET_C_W-1:0] corr_im;
-  reg [DET_C_W-1:0] power_s3;
   reg [DET_C_W-1:0] power_s4;
 
   function automatic signed [G1_W-1:0] ext_term;
     input [DET_D_W-1:0] x;
     begin
-      ext_term = {{(G1_W - DET_D_W) {x[DET_D_W-1]}}, x};
+      ext_term = $signed({{(G1_W - DET_D_W) {x[DET_D_W-1]}}, x});
     end
   endfunction
 
   function automatic signed [G2_W-1:0] ext_grp1;
-    input [G1_W-1:0] x;
+    input signed [G1_W-1:0] x;
     begin
-      ext_grp1 = {{(G2_W - G1_W) {x[G1_W-1]}}, x};
+      ext_grp1 = $signed({{(G2_W - G1_W) {x[G1_W-1]}}, x});
     end
   endfunction
 
   function automatic signed [DET_C_W-1:0] ext_grp2;
-    input [G2_W-1:0] x;
+    input signed [G2_W-1:0] x;
     begin
-      ext_grp2 = {{(DET_C_W - G2_W) {x[G2_W-1]}}, x};
+      ext_grp2 = $signed({{(DET_C_W - G2_W) {x[G2_W-1]}}, x});
     end
   endfunction
 
@@ -337,8 +375,7 @@ module dbd_det_corr (
     ) + ext_grp2(
         grp2_im[5]
     );
-    power_s3 <= power_new;
-    power_s4 <= power_s3;
+    power_s4 <= power_new;
   end
 
   // METRIC AND THRESHOLD
@@ -360,9 +397,9 @@ module dbd_det_corr (
   end
 
   function automatic [MAG_W-1:0] magnitude;
-    input [DET_C_W-1:0] x;
+    input signed [DET_C_W-1:0] x;
     begin
-      magnitude = x[DET_C_W-1] ? -x : x;
+      magnitude = x[DET_C_W-1] ? $unsigned(-x) : $unsigned(x);
     end
   endfunction
 
@@ -379,7 +416,7 @@ module dbd_det_corr (
     e4_mag[2] <= power_s4;
     for (kq = 0; kq < 3; kq = kq + 1) begin
       e5_hh[kq] <= e4_mag[kq][MAG_W-1:XL_W] * e4_mag[kq][MAG_W-1:XL_W];
-      e5_hl[kq] <= e4_mag[kq][MAG_W-1:XL_W] * e4_mag[kq][XL_W-1:0];
+      e5_hl[kq] <= {{(XL_W - XH_W) {1'b0}}, e4_mag[kq][MAG_W-1:XL_W]} * e4_mag[kq][XL_W-1:0];
       e5_ll[kq] <= e4_mag[kq][XL_W-1:0] * e4_mag[kq][XL_W-1:0];
     end
   end
@@ -442,10 +479,10 @@ module dbd_det_corr (
   reg [DET_G_W-1:0] e8_g;
 
   always @(posedge clk) begin
-    e8_t[0] <= e7_p[PH_W-1:0] * eta_r[7:0];
-    e8_t[1] <= e7_p[PH_W-1:0] * eta_r[15:8];
-    e8_t[2] <= e7_p[SQ_W-1:PH_W] * eta_r[7:0];
-    e8_t[3] <= e7_p[SQ_W-1:PH_W] * eta_r[15:8];
+    e8_t[0] <= e7_p[PH_W-1:0] * {{(PH_W - 8) {1'b0}}, eta_r[7:0]};
+    e8_t[1] <= e7_p[PH_W-1:0] * {{(PH_W - 8) {1'b0}}, eta_r[15:8]};
+    e8_t[2] <= e7_p[SQ_W-1:PH_W] * {{(PH_W - 8) {1'b0}}, eta_r[7:0]};
+    e8_t[3] <= e7_p[SQ_W-1:PH_W] * {{(PH_W - 8) {1'b0}}, eta_r[15:8]};
     e8_g    <= e7_g;
   end
 

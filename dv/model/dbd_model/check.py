@@ -65,6 +65,8 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
     detected = []
     for c, windows in per_carrier.items():
         car = carriers[c]
+        win = top.search_halfwidth(car)
+        fdelay = top.filter_delay_samples(car)
         store, markers, clock_of = front[c]
         end_previous = None
         queued = []
@@ -76,14 +78,14 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
             heard = w.strobe_clock + w.start * car.clocks_per_symbol + (car.l0 + 32) * car.clocks_per_symbol
             entry['heard'] = int(heard)
             # a slot that the reset cuts may still hold a short burst that ends before it
-            last_sample = (w.strobe_clock + (w.start + w.len + car.win) * car.clocks_per_symbol
+            last_sample = (w.strobe_clock + (w.start + w.len + win) * car.clocks_per_symbol
                            + top.pipeline_delay(car) + top.LEAD_MARGIN)
             if number not in markers:
                 entry['allowed'] = ['reset']
                 continue
             entry['cut'] = last_sample > end_clock
-            p0 = markers[number] + 2 * w.start
-            s0 = p0 - 2 * car.win - 1
+            p0 = det.nominal_position(markers[number], w.start, fdelay)
+            s0 = p0 - 2 * win - 1
 
             arrival = w.strobe_clock + max(w.due, 1) + 1
             close = any(abs(leave - arrival) < QUEUE_MARGIN for leave in queued)
@@ -92,17 +94,17 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
                 continue
             if close:
                 entry['allowed'].append('plan_conflict_refused')
-            queued.append(max([arrival, clock_of(det.span(p0, car.l0, car.win)[1] + 1)] + queued[-1:]))
+            queued.append(max([arrival, clock_of(det.span(p0, car.l0, win)[1] + 1)] + queued[-1:]))
             if c in sc.region_words:
                 entry['allowed'].append('overrun_window')
             if end_previous is not None and s0 < end_previous:
                 entry['allowed'].append('plan_conflict')
                 continue
-            if det.span(p0, car.l0, car.win)[0] < 0:
+            if det.span(p0, car.l0, win)[0] < 0:
                 entry['allowed'].append('overrun_window')
                 continue
             try:
-                acq = det.acquire(store.ri, store.rq, p0, car.l0, car.win, uw_table[car.uwsel], sc.eta)
+                acq = det.acquire(store.ri, store.rq, p0, car.l0, win, uw_table[car.uwsel], sc.eta)
                 if not acq.detect:
                     entry['allowed'].append('no_detect')
                     continue
@@ -148,8 +150,9 @@ def admission_overruns(sc, detected, regions):
             return clock_of(newer + 1) if newer + 1 < store.count else None
 
         payload_lost = overwritten((burst.track.pos >> 16) - 2)
-        span_end = clock_of(det.span(burst.acq.n_det - burst.acq.tau, l0, carriers[c].win)[1] + 1)
-        engine = 2 * l0 + 4 * carriers[c].win + 30
+        win = top.search_halfwidth(carriers[c])
+        span_end = clock_of(det.span(burst.acq.n_det - burst.acq.tau, l0, win)[1] + 1)
+        engine = 2 * l0 + 4 * win + 30
         collect_lost = overwritten((burst.acq.pos0 >> 16) - 2)
         if collect_lost is not None and collect_lost < span_end + engine + top.TIMING_MARGIN:
             collect.add(key)

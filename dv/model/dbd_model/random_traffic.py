@@ -182,7 +182,7 @@ class Builder:
     def header_clock(self, number, slot):
         """Clock from the first strobe at which det has the header, near enough for the margins."""
         car = self.carriers[slot.carrier]
-        delay = self.top.pipeline_delay(car) + car.win * car.clocks_per_symbol
+        delay = self.top.pipeline_delay(car) + self.top.search_halfwidth(car) * car.clocks_per_symbol
         return number * self.period + (slot.start + car.l0 + 32) * car.clocks_per_symbol + delay
 
     def issue_clocks(self, plans, vno):
@@ -297,7 +297,7 @@ class Builder:
         stalls.append((0, self.symbols(1.9 * self.period), traffic.stall_vno, int(self.period)))
         # one region just above the floor of a window span, so bursts there overrun when the estimator is busy
         car = self.carriers[traffic.small_region]
-        first, last = det.span(0, car.l0, car.win)
+        first, last = det.span(0, car.l0, top.search_halfwidth(car))
         floor = (last - first + 4) // 4 + 2
         regions = {car.index: floor + traffic.region_margin}
         return top.Scenario(traffic.name, self.carriers, vnos, dict(START_MODCODS), list(range(10)), phases,
