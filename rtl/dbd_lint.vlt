@@ -125,3 +125,49 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc_cfg.v" -match "*'hdr_code_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc_lane.v" -match "*'lane_old_msg'*"
 // Observed by the bound checker and the testbench.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ldpc/dbd_ldpc.v" -match "*'raw_stall'*"
+
+// DET
+// The scaling shift drops the low bits of the error sum.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_gardner.v" -match "*'err_sum'*"
+// The remainder stays below the divisor, so its top bit is always clear.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_div.v" -match "*'remainder'*"
+// The carrier numbers of the two read requests are observed by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det.v" -match "*'fill_car'*"
+// The carrier numbers of the two read requests are observed by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det.v" -match "*'acq_car'*"
+// The queue levels and the interpolator valid are observed by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det.v" -match "*'queue_count'*"
+// The queue levels and the interpolator valid are observed by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det.v" -match "*'y_valid'*"
+// The rounding shift drops the fraction bits of the sum.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_interp.v" -match "*'round_sat'*"
+// The rounding shift drops the fraction bits of the sum.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_interp.v" -match "*'acc'*"
+// The rounding shift drops the fraction bits of the sum.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_interp.v" -match "*'shifted'*"
+// The bits below the shift are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'sum_re'*"
+// The bits below the shift are dropped by the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'sum_im'*"
+// The sum of two squares is below 2^50, so the carry out of bit 49 is always zero.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'g_hi'*"
+// eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'t_lo'*"
+// eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'t_mid'*"
+// eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'t_hi'*"
+// eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'eta_p'*"
+// An available word lies at most rsize words back, so its offset is below 2048 and the carry bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_buf.v" -match "*'fill_back'*"
+// An available word lies at most rsize words back, so its offset is below 2048 and the carry bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_buf.v" -match "*'fill_ofs'*"
+// An available word lies at most rsize words back, so its offset is below 2048 and the carry bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_buf.v" -match "*'acq_back'*"
+// An available word lies at most rsize words back, so its offset is below 2048 and the carry bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_buf.v" -match "*'acq_ofs'*"
+// The span keeps every hypothesis offset within 10 bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_acq.v" -match "*'feed_tau'*"
+// a + c is below 2^51, so the top bit of the high half is always clear.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_acq.v" -match "*'sum_hi'*"

@@ -74,11 +74,8 @@ module dbd_det (
     output reg  [     3:0] det_evt1_code
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam UW_NWORDS = DBD_NUW * DET_UW_WORDS;
 
@@ -117,19 +114,14 @@ module dbd_det (
 
   // SAMPLE BUFFER
   wire                            fill_req;
-  // The carrier numbers of the two read requests are observed by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           DBD_CAR_W-1:0] fill_car;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [          DET_WIDX_W-1:0] fill_word;
   wire [                 4*8-1:0] fill_hot;
   wire                            wr_busy;
   wire                            fill_gnt;
   wire                            fill_ovr;
   wire                            acq_req;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           DBD_CAR_W-1:0] acq_car;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [          DET_WIDX_W-1:0] acq_word;
   wire [                 4*8-1:0] acq_hot;
   wire                            acq_gnt;
@@ -183,10 +175,7 @@ module dbd_det (
   wire [            DBD_CAR_W-1:0] pop_car;
   wire [             DBD_NCAR-1:0] head_valid;
   wire [DBD_NCAR*DET_WENTRY_W-1:0] head_entry;
-  // The queue levels and the interpolator valid are observed by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [  DBD_NCAR*DET_QCNT_W-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dbd_det_winq u_winq (
       .clk           (clk),
@@ -382,9 +371,7 @@ module dbd_det (
   );
 
   // INTERPOLATOR
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                  y_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [DBD_SAMP_W-1:0] y_i;
   wire [DBD_SAMP_W-1:0] y_q;
   wire [DBD_SAMP_W-1:0] h_i;

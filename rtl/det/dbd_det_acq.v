@@ -38,11 +38,8 @@ module dbd_det_acq (
     input  wire              evt_ack
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ST_IDLE = 3'd0;
   localparam ST_RUN = 3'd1;
@@ -341,10 +338,7 @@ module dbd_det_acq (
   wire feed_valid = feed_ready && feed_in;
   wire feed_last = feed_valid && (feed_n == w_s0);
   wire feed_pop = feed_ready && (lane == 2'd0 || feed_last);
-  // The span keeps every hypothesis offset within 10 bits.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [DBD_CNT_W-1:0] feed_tau = feed_n - w_p0;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [DET_WORD_W-1:0] feed_word = fifo_data[fifo_rd];
   wire [DET_SAMPLE_W-1:0] feed_lanes[0:DET_LANES-1];
 
@@ -512,10 +506,7 @@ module dbd_det_acq (
   wire [HALF_W:0] num_lo = {1'b0, term_c[HALF_W-1:0]} + {1'b0, ~term_a[HALF_W-1:0]} + 1'b1;
   wire [HALF_W:0] sum_lo = {1'b0, term_c[HALF_W-1:0]} + {1'b0, term_a[HALF_W-1:0]};
   wire [HALF_W-1:0] num_hi = term_c[DET_DIV_W-1:HALF_W] + ~term_a[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f1_num_cy};
-  // a + c is below 2^51, so the top bit of the high half is always clear.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [HALF_W-1:0] sum_hi = term_c[DET_DIV_W-1:HALF_W] + term_a[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f1_sum_cy};
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [HALF_W:0] den_lo = {1'b0, term_b4[HALF_W-1:0]} + {1'b0, ~f2_sum2[HALF_W-1:0]} + 1'b1;
   wire [HALF_W:0] neg_lo = {1'b0, ~f2_num[HALF_W-1:0]} + 1'b1;
   wire [HALF_W-1:0] den_hi = term_b4[DET_DIV_W-1:HALF_W] + ~f2_sum2[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f3_den_cy};

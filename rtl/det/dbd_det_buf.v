@@ -35,11 +35,8 @@ module dbd_det_buf (
     output wire [  4*48-1:0] sf_time
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NSFN = 4;
 
@@ -196,16 +193,13 @@ module dbd_det_buf (
   assign acq_ovr  = acq_req && acq_old;
 
   // READ ADDRESS
-  // An available word lies at most rsize words back, and its offset is below 2048. The address
-  // does not wait for the checks, and a read that is not granted is never used.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The address does not wait for the availability checks, and a read that is not granted is never used.
   wire [DET_RSIZE_W:0] fill_back = {1'b0, fill_last} - {1'b0, fill_dist[DET_RSIZE_W-1:0]} + 1'b1;
   wire [DET_RSIZE_W-1:0] fill_ofs = fill_back[DET_RSIZE_W] ? fill_back[DET_RSIZE_W-1:0] + fill_size
                                                            : fill_back[DET_RSIZE_W-1:0];
   wire [DET_RSIZE_W:0] acq_back = {1'b0, acq_last} - {1'b0, acq_dist[DET_RSIZE_W-1:0]} + 1'b1;
   wire [DET_RSIZE_W-1:0] acq_ofs = acq_back[DET_RSIZE_W] ? acq_back[DET_RSIZE_W-1:0] + acq_size
                                                          : acq_back[DET_RSIZE_W-1:0];
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [DET_RAM_AW-1:0] fill_addr = fill_base + fill_ofs[DET_RAM_AW-1:0];
   wire [DET_RAM_AW-1:0] acq_addr = acq_base + acq_ofs[DET_RAM_AW-1:0];
   wire [DET_RAM_AW-1:0] rd_addr = fill_req ? fill_addr : acq_addr;

@@ -19,11 +19,8 @@ module dbd_det_corr (
     output reg             out_last
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam PROD_W = 32;
   localparam SUM_W = 33;
@@ -145,10 +142,8 @@ module dbd_det_corr (
   // The shift to 18 bits rounds to nearest, because a floor would add a coherent bias to the correlation.
   localparam signed [SUM_W-1:0] D_HALF = 1 <<< (DET_D_SHIFT - 1);
 
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] sum_re = prod_ii + prod_qq + D_HALF;
   wire signed [SUM_W-1:0] sum_im = prod_qi - prod_iq + D_HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [SUM_W-DET_D_SHIFT-1:0] shr_re = $signed(sum_re[SUM_W-1:DET_D_SHIFT]);
   wire signed [SUM_W-DET_D_SHIFT-1:0] shr_im = $signed(sum_im[SUM_W-1:DET_D_SHIFT]);
 
@@ -454,10 +449,7 @@ module dbd_det_corr (
   reg [DET_G_W-1:0] e7_g;
   reg [SQ_W-1:0] e7_p;
 
-  // The sum of two squares is below 2^50, so the carry out of bit 49 is always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SQ_W-LO_W:0] g_hi = e6_g_s + e6_g_c + {{(SQ_W - LO_W) {1'b0}}, e6_g_cy};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     e6_g_lo <= g_lo[LO_W-1:0];
@@ -512,16 +504,12 @@ module dbd_det_corr (
   reg [DET_G_W-1:0] e11_t;
   reg [DET_G_W-1:0] e11_g;
 
-  // eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry
-  // are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PART_W:0] t_lo = {1'b0, t_s2[PART_W-1:0]} + {1'b0, t_c2[PART_W-1:0]};
   wire [PART_W:0] t_mid = {1'b0, e9_s[2*PART_W-1:PART_W]} + {1'b0, e9_c[2*PART_W-1:PART_W]}
                         + {{PART_W{1'b0}}, e9_cy};
   wire [PART_W:0] t_hi = {1'b0, e9_s[ETAP_W-1:2*PART_W]} + {1'b0, e9_c[ETAP_W-1:2*PART_W]}
                        + {{PART_W{1'b0}}, e10_cy};
   wire [ETAP_W-1:0] eta_p = {t_hi[PART_W-1:0], e10_mid, e9_lo};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     e9_s    <= t_s2[ETAP_W-1:PART_W];

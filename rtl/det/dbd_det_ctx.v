@@ -65,11 +65,8 @@ module dbd_det_ctx (
     input  wire             evt_ack
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   integer                    c;
   integer                    ce;

@@ -9,11 +9,8 @@ module dbd_det_div (
     output reg  [ 7:0] quotient
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam STEPS = 8;
   localparam HALF_W = DET_DIV_W / 2;
@@ -21,10 +18,7 @@ module dbd_det_div (
   // Each step takes two clocks: the low half of doubled - denominator first, then the high half
   // with its carry, whose carry out decides the quotient bit. A 54-bit carry in one clock would
   // not fit the period.
-  // The remainder stays below the divisor, so its top bit is always clear.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [DET_DIV_W-1:0] remainder;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [DET_DIV_W-1:0] denominator;
   reg [3:0] steps_left;
   reg half;

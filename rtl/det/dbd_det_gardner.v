@@ -17,11 +17,8 @@ module dbd_det_gardner (
     output reg  [8*17-1:0] rd_v
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DIFF_W = DBD_SAMP_W + 1;
   localparam PROD_W = DBD_SAMP_W + DIFF_W;
@@ -99,14 +96,11 @@ module dbd_det_gardner (
   );
 
   // ERROR
-  // The scaling shift drops the low bits of the error sum.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] err_sum = $signed(
       {g3_prod_i[PROD_W-1], g3_prod_i}
   ) + $signed(
       {g3_prod_q[PROD_W-1], g3_prod_q}
   );
-  /* verilator lint_on UNUSEDSIGNAL */
 
   reg g4_valid;
   reg [DBD_CAR_W-1:0] g4_car;

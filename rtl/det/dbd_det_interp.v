@@ -12,11 +12,8 @@ module dbd_det_interp (
     output reg  [ 15:0] out_h_q
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam PROD_W = DBD_SAMP_W + DET_COEF_W;
   localparam ACC_W = PROD_W + 2;
@@ -127,8 +124,6 @@ module dbd_det_interp (
   end
 
   // ROUND AND SATURATE
-  // The rounding shift drops the fraction bits of the sum.
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [DBD_SAMP_W-1:0] round_sat;
     input signed [ACC_W-1:0] acc;
     reg signed [ACC_W-DET_COEF_FRAC-1:0] shifted;
@@ -143,7 +138,6 @@ module dbd_det_interp (
       end
     end
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

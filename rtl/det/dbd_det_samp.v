@@ -21,11 +21,8 @@ module dbd_det_samp (
     output reg  [   159:0] pick_samples
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   integer                  c;
   integer                  k;

@@ -28,11 +28,8 @@ module dbd_det_sym (
     output reg  [ 1:0] det_sym_tag
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DEPTH = 5;
   localparam SIDE_W = DBD_CAR_W + DET_OP_W + DBD_KIND_W + 1 + 2 + DET_BB_AW + 1 + 3;

@@ -21,11 +21,8 @@ module dbd_det_winq (
     output reg  [     3:0] det_evt0_code
 );
 
-  // Both constant files are included whole, and most shared constants belong to other units.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   integer c;
 
