@@ -11,6 +11,8 @@ dv/checkers/dbd_hdr_sva.sv
 dv/checkers/dbd_trk_sva.sv
 dv/checkers/dbd_dmp_sva.sv
 dv/checkers/dbd_sch_sva.sv
+dv/checkers/dbd_sch_release_sva.sv
 dv/checkers/dbd_ldpc_sva.sv
 dv/checkers/dbd_out_sva.sv
+dv/checkers/dbd_out_release_sva.sv
 dv/top/tb_top.sv
