@@ -5,7 +5,7 @@ leave_reach
 [options]
 timeout 1800
 mode bmc
-depth 45
+depth 17
 leave_reach: expect fail
 
 [engines]

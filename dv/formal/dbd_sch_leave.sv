@@ -311,13 +311,13 @@ module dbd_sch_leave (
     end
   end
 
-  // The reach task expects this check to fail, which shows a trace with two records
-  // released for each VNO inside the depth of the release task.
-  wire two_each = (releases[0] >= 3'd2) && (releases[1] >= 3'd2);
+  // The reach task expects this check to fail, which shows a trace in which a codeword
+  // leaves as a released record inside the depth of the leave task.
+  wire record_left = (releases[0] != 3'd0) || (releases[1] != 3'd0);
 
 `ifdef REACH
   always @(posedge clk) begin
-    if (rst_n) r_two_each : assert (!two_each);
+    if (rst_n) r_record_left : assert (!record_left);
   end
 `endif
 

@@ -19,8 +19,10 @@ done
 
 # RUN
 start=$(date +%s)
+# sby returns 0 only when a task ends as its file expects, which for a reach task is a failed
+# check that shows the trace.
 printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -L 1 bash -c \
-  'sby -f "$0" -d "build/formal/$1_$2" "$2" >"build/formal/$1_$2.log" 2>&1; true'
+  'sby -f "$0" -d "build/formal/$1_$2" "$2" >"build/formal/$1_$2.log" 2>&1; echo $? >"build/formal/$1_$2.rc"'
 elapsed=$(( $(date +%s) - start ))
 
 # SUMMARY
@@ -29,11 +31,17 @@ failed=0
   for entry in "${tasks[@]}"; do
     set -- $entry
     status=$(cat "build/formal/$2_$3/status" 2>/dev/null | cut -d" " -f1)
+    rc=$(cat "build/formal/$2_$3.rc" 2>/dev/null)
     [ -n "$status" ] || status=ERROR
+    if [ "$rc" = 0 ]; then
+      [ "$status" = PASS ] || status="PASS ($status as expected)"
+    else
+      status="FAIL ($status)"
+      failed=1
+    fi
     printf '%-28s %s\n' "$2 $3" "$status"
-    [ "$status" = PASS ] || failed=1
   done
   printf 'elapsed %d s on %d jobs\n' "$elapsed" "$jobs"
 } | tee "$out/summary.txt"
-grep -q -v 'PASS$\|^elapsed' "$out/summary.txt" && failed=1
+grep -q -v '^[^ ]* [^ ]* *PASS\|^elapsed' "$out/summary.txt" && failed=1
 exit $failed
