@@ -1,18 +1,19 @@
 Formal checks of dbd_sch and dbd_out
 ====================================
 
-We check the page and descriptor accounting and the dispatch rules of ``dbd_sch``, and the record order and burst shape of ``dbd_out``, with SymbiYosys.
-These are the properties that unit simulation reaches least often: two end events for one descriptor in one clock, a page freed in the clock another is taken, a burst that meets a 4 KB boundary at the end of a ring.
+We check the page and descriptor accounting, the record order, the exit of every codeword and the dispatch wait bound of ``dbd_sch``, and the record order and burst shape of ``dbd_out``, with SymbiYosys.
+These are the properties that unit simulation reaches least often: two end events for one descriptor in one clock, a page freed in the clock another is taken, a backlogged VNO behind every other VNO at its quantum, a burst that meets a 4 KB boundary at the end of a ring.
 
 Each unit has a formal wrapper in ``dv/formal`` that instantiates it, drives every input from a free value constrained by the handshake rules of its neighbours (the microarchitecture note), and checks immediate assertions, as the Yosys front end requires.
-The same properties, written as concurrent SVA, are bound to the units in ``dv/checkers/dbd_sch_formal_sva.sv`` and ``dv/checkers/dbd_out_formal_sva.sv`` and run in the unit testbenches.
+The same properties, written as concurrent SVA, are bound to the units in ``dv/checkers/dbd_sch_formal_sva.sv``, ``dbd_sch_release_sva.sv``, ``dbd_out_formal_sva.sv`` and ``dbd_out_release_sva.sv`` and run in the unit testbenches. The two release checkers also run in the top-level tests.
 
 Running
 -------
 
 ``make formal`` runs every task of every ``dv/formal/*.sby`` file, two at a time, and writes the logs and ``summary.txt`` to ``build/formal``.
-The target fails unless every task ends with PASS. A counterexample, a timeout (1,800 s per task), an unreached cover or a tool error all fail it.
-The last run passed every task in 301 s with two jobs.
+The target fails unless every task ends as its file expects. A counterexample, a timeout (1,800 s per task), an unreached cover or a tool error all fail it.
+A reach task (``order_reach``, ``leave_reach``) is a bounded check that is expected to fail: its counterexample is the trace that shows its proof task reaching the case named below, and the task fails if that check holds.
+The last run passed every task in RUNTIME s with two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -41,6 +42,36 @@ The last run passed every task in 301 s with two jobs.
      - 14 clocks
      - pass
      - 58 s
+   * - ``dbd_sch_wait wait``
+     - dispatch wait bound, 2 VNOs
+     - smtbmc yices, k-induction
+     - k = 36
+     - pass
+     - WAITTIME s
+   * - ``dbd_sch_order order``
+     - record order, 2 VNOs, 8 descriptors
+     - smtbmc yices, k-induction
+     - k = 4
+     - pass
+     - ORDERTIME s
+   * - ``dbd_sch_order order_reach``
+     - two records for each VNO
+     - abc bmc3
+     - 34 clocks
+     - reached at step 32
+     - OREACHTIME s
+   * - ``dbd_sch_leave leave``
+     - exit of every codeword, pages, quota, 2 VNOs, 6 pages, 8 descriptors
+     - abc bmc3
+     - 17 clocks
+     - pass
+     - LEAVETIME s
+   * - ``dbd_sch_leave leave_reach``
+     - a codeword that leaves as a released record
+     - abc bmc3
+     - 17 clocks
+     - reached at step 13
+     - LREACHTIME s
    * - ``dbd_out records``
      - release order, producer index, records in flight, burst shape
      - abc bmc3
@@ -56,8 +87,22 @@ The last run passed every task in 301 s with two jobs.
 
 The record task was run at 24 clocks first. After the statistics inputs of dbd_out were registered it ran past 30 minutes at that depth, so it now stops at 20 clocks, which is short of the first release.
 
-Every proof is bounded. The RTL has no size parameters, so the units are checked at full size (85 pages, 128 descriptors, 8 VNOs), and the depth is what fits in a few minutes on two cores.
-We tried ``abc pdr`` on both units and it did not converge in the time we gave it (4 minutes on dbd_sch, 2 on dbd_out), so no unbounded result is claimed.
+The tasks of ``dbd_sch.sby`` and ``dbd_out.sby`` check the units at full size (85 pages, 128 descriptors, 8 VNOs), to the depth that fits in a few minutes on two cores.
+
+Reduced sizes
+-------------
+
+The units have no size parameters. ``dbd_sch`` and ``dbd_out`` take the VNO count, the VNO index width, the page count and the descriptor count from ``DBD_NVNO``, ``DBD_VNO_W``, ``DBD_NPAGE`` and ``DBD_NDESC`` in ``dbd_defs.vh``.
+The wait, order and leave tasks therefore read a copy of that file in which ``dv/formal/small_defs.sh`` changes only those four values, so the RTL is the shipped RTL built at a smaller size: 2 VNOs, 6 pages and 8 descriptors.
+The VNO count must stay a power of two, because the round pointer and the release and builder pointers wrap at the width of the VNO index.
+
+At these sizes the three tasks take a sub-unit of ``dbd_sch`` each, with the rest of the unit replaced by free inputs under the rules of the scheduler note:
+
+* ``wait``: ``dbd_sch_drr`` alone. Each FIFO is a free non-empty flag that stays set until it is popped, every quantum and cost C is a free constant with ``1 <= C <= 2`` and ``C <= quantum <= 2``, a codeword of VNO u decodes for 1 to C(u) clocks, the decoder takes every dispatch at once, out takes every record request at once and the page table port is free, the case the gap of the scheduler note is stated for.
+* ``order``: ``dbd_sch_fifo`` and ``dbd_sch_drr``. The end of demapping is a free push of a descriptor not already held, every VNO is enabled and has ring room, the quantum is 4 and a decode reports 1 to 3 clocks.
+* ``leave``: ``dbd_sch_adm`` with ``dbd_sch_port``. Admission requests, the end of demapping and the release by out are free events under the handshake rules, the quota is at most 4, the buffer port is idle and nothing is flushed from a FIFO.
+
+We tried ``abc pdr`` on the full units (4 minutes on dbd_sch, 2 on dbd_out) and on the wait task, and it did not converge. Plain bounded runs of the whole of ``dbd_sch`` at the reduced size grow too hard past about 22 clocks, short of the 32 clocks that two records for each VNO need, which is why the unit is split.
 
 Flow
 ----
@@ -86,7 +131,7 @@ For ``dbd_out``:
 
 * Ring base, size, stride, consumer index and the enables are constant. A ring has at most 2^14 entries, ends inside the 32-bit space and has a stride that holds the record (64 bytes plus ``sch_rec_bytes``).
 * Record requests come for VNOs 0 and 1, with descriptors 0 to 7 not held by out, ``sch_rec_bytes`` a multiple of 8 up to 128 (16 payload beats) and a page below 85.
-* ``sch_out_gnt`` comes only with ``out_rd_req`` and ``sch_out_rvalid`` follows 2 clocks later.
+* ``sch_out_gnt`` comes only with ``out_rd_req`` and ``sch_out_rvalid`` follows ``READ_LATENCY`` clocks later, a localparam of the wrapper (2).
 * A write response comes only for an ID with an address accepted and not yet answered. Ready signals and response codes are free.
 
 Properties
@@ -130,6 +175,21 @@ Properties
      - bmc3, 32
      - pass
      - idle buffer port, quantum 2, C = 2, VNOs 0 to 2, the end-to-end wait itself
+   * - dbd_sch
+     - While a VNO stays eligible and is not dispatched, the decoder clocks of the other VNOs stay within the sum over them of ``quantum(u) + C(u)`` (``a_wait_decoder``), and its wait in clocks stays within ``(sum + C(v)) x 7 + NV + 6``, every decoder clock carrying at most one codeword and its 6-clock gap and every VNO being examined at most once without a dispatch (``a_wait_clocks``). Every deficit stays in ``(-C(u), quantum(u)]`` and only the VNO in its visit holds a positive one (``a_deficit_range``, ``a_deficit_visit``).
+     - k-induction, k = 36
+     - pass
+     - 2 VNOs, quantum at most 2, C at most 2
+   * - dbd_sch
+     - A dispatch takes the oldest demapped codeword of its VNO (``a_pop_head``, ``a_dispatch_vno``, ``a_dispatch_desc``), and a record request names the codeword dispatched last with its VNO (``a_rec_order``, ``a_rec_vno``), so the records of a VNO leave in demapping order. The invariants ``i_*`` tie the linked lists to the demapping order and the scheduler state to the codeword in dispatch, and are proved with them.
+     - k-induction, k = 4
+     - pass
+     - 2 VNOs, 8 descriptors, no flush (the flushes are in the page task)
+   * - dbd_sch
+     - Every admitted codeword leaves once: its code release comes once, after its answer (``a_leave_open``), for a record released by out with no event (``a_leave_record``) or with the one drop event of its reason and VNO (``a_leave_drop``), and no event comes without a code release (``a_evt_leaves``). A VNO holds no more pages than its open codewords need, none once they have all left (``a_pages_open``), and never more than its quota (``a_quota``).
+     - bmc3, 17
+     - pass
+     - 2 VNOs, 6 pages, 8 descriptors; the depth covers the exit of the first record and the drops before it, not two records for each VNO
    * - dbd_out
      - The producer index moves by exactly one, only in the clock after a release with every response good (``a_prod_step``). A good release names the oldest started record of its VNO (``a_good_oldest``), every burst of that record has its response (``a_good_answered``), and no error response of that ID came since the ring last restarted (``a_good_no_error``).
      - bmc3, 20
@@ -149,10 +209,10 @@ Properties
 Dispatch bound
 --------------
 
-With ``quantum(u) >= C(u)`` for every VNO, the three dispatch rules give the bound of the scheduler note.
-A visit that begins on an eligible VNO dispatches at once, and a visit of VNO u ends once its deficit is no longer positive, so it spends at most ``quantum(u) + C(u) - 1`` decoder clocks.
-An eligible VNO v therefore waits for its dispatch at most the sum over the other VNOs u of ``quantum(u) + C(u)`` decoder clocks, plus 6 clocks of dispatch gap per codeword of those visits and one clock per VNO examined and found not eligible.
-We check the rules rather than the wait itself, because a wait that spans a visit of every other VNO takes more than 32 clocks even at quantum 2.
+The wait task proves the bound of the scheduler note directly, by k-induction at 2 VNOs, in decoder clocks and in clocks.
+The watched VNO is a free constant, and its wait restarts whenever it stops being eligible or is dispatched.
+The induction needs the deficit range and the agreement of the scheduler state with the decoder as further checks. With them it closes at k = 36, below the clock bound of up to 50 clocks.
+With more VNOs the clock bound grows past 100 clocks, which the induction depth would have to exceed, so the task keeps 2 VNOs. The per-step rules of the progress task cover the round over 8 VNOs at full size.
 
 To show that the rules can fail, we ran the progress task once with quantum 1 and C = 3. ``a_fresh_dispatch`` failed at step 26, on the second visit of a VNO whose first codeword had left its deficit negative.
 
@@ -176,7 +236,9 @@ The cover tasks show that the bounded proofs reach the paths they are meant to c
 
 The cover engine searches on from the last step reached, so these steps are upper bounds.
 
-A record request and a release by out are not reached in ``dbd_sch`` within 14 clocks.
+A record request and a release by out are not reached in the page task within 14 clocks. The order reach shows two records for each VNO at step 32, and the leave reach a codeword leaving as a released record at step 13.
+
+The release by ``dbd_out`` is still checked in simulation only. At 2 VNOs and 8 descriptors, with records of 8 metadata beats, the first good release comes at step 24, and a bounded run of ``dbd_out`` spent more than 15 minutes on clock 25.
 
 Testbench checkers
 ------------------
@@ -184,3 +246,14 @@ Testbench checkers
 The concurrent versions in ``dv/checkers`` check the same properties in every unit test with two changes, because the testbenches reconfigure the VNOs between tests.
 The quota check exempts a VNO whose quota was written below the pages it holds, until it is back within the quota.
 The dispatch rules are taken against the largest ``ldpc_done_clocks`` seen so far, and ``a_fresh_dispatch`` applies only to a VNO whose quantum is at least that value.
+
+``dbd_sch_release_sva.sv`` checks the order and exit properties on the ports of ``dbd_sch`` at full size, with the free engine's descriptor naming the codeword at its code release, and the wait bound in decoder clocks with C taken as the largest charge seen for each VNO. The wait check holds only while every quantum has covered its C since reset, because a deficit left from a smaller quantum can fall below -C.
+``dbd_out_release_sva.sv`` checks on the ports of ``dbd_out`` and the ring state that a release names a held record, that a good release names the oldest held record of its VNO with every burst to its ring entry answered OKAY, that no good release follows a bad one before the ring runs again, and that the producer index advances by exactly one per good release.
+
+Left out
+--------
+
+* The release by ``dbd_out`` (good release oldest, producer index, no good release after a bad one) is proved only in the bounded record task, which stops short of the first release, and is checked in simulation by ``dbd_out_release_sva.sv``.
+* The leave task is bounded at 17 clocks, which covers the first record to leave and the drops before it, not two records for each VNO. Its k-induction needs invariants on the page counts and the free engine that are not written yet.
+* Flushes are in the page task only, at full size and 14 clocks.
+* The wait bound is proved at 2 VNOs. At 8 VNOs only its per-step rules are proved.

@@ -20,6 +20,7 @@ module dbd_out_formal (
   localparam int NV = DBD_NVNO;
   localparam int ND = DBD_NDESC;
   localparam int BASE_W = DBD_AXI_AW - 6;
+  localparam int READ_LATENCY = 2;  // LLR buffer read data after the grant
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
@@ -41,7 +42,7 @@ module dbd_out_formal (
   wire m_axi_wlast;
   wire m_axi_wvalid;
   wire m_axi_bready;
-  reg [1:0] rvalid_pipe;
+  reg [READ_LATENCY-1:0] rvalid_pipe;
 
   // The APB port is idle and the register block is a free stand-in, so the ring
   // configuration below is set by assumption.
@@ -152,7 +153,7 @@ module dbd_out_formal (
       .sch_out_gnt     (sch_out_gnt),
       .out_rd_page     (out_rd_page),
       .out_rd_word     (out_rd_word),
-      .sch_out_rvalid  (rvalid_pipe[1]),
+      .sch_out_rvalid  (rvalid_pipe[READ_LATENCY-1]),
       .sch_out_rdata   ({DBD_WORD_W{1'b0}}),
       .sch_vno_idle    (8'd0),
       .sch_vno_pages   (56'd0),
@@ -205,7 +206,7 @@ module dbd_out_formal (
   integer v;
 
   always @(posedge clk) begin
-    rvalid_pipe <= rst_n ? {rvalid_pipe[0], sch_out_gnt} : 2'b00;
+    rvalid_pipe <= rst_n ? {rvalid_pipe[READ_LATENCY-2:0], sch_out_gnt} : {READ_LATENCY{1'b0}};
     if (!rst_n) begin
       held <= {ND{1'b0}};
       for (v = 0; v < NV; v = v + 1) aw_open[v] <= 4'd0;
@@ -248,7 +249,7 @@ module dbd_out_formal (
               {2'd0, ring_stride[sch_rec_vno*OUT_STRIDE_W+:OUT_STRIDE_W], 6'd0});
     end
 
-    // buffer grants only to a request, data two clocks later
+    // buffer grants only to a request, data READ_LATENCY clocks later
     if (sch_out_gnt) assume (out_rd_req);
 
     // a response only for an ID with a burst addressed
