@@ -13,7 +13,7 @@ Running
 ``make formal`` runs every task of every ``dv/formal/*.sby`` file, two at a time, and writes the logs and ``summary.txt`` to ``build/formal``.
 The target fails unless every task ends as its file expects. A counterexample, a timeout (1,800 s per task), an unreached cover or a tool error all fail it.
 A reach task (``order_reach``, ``leave_reach``) is a bounded check that is expected to fail: its counterexample is the trace that shows its proof task reaching the case named below, and the task fails if that check holds.
-The last run passed every task in RUNTIME s with two jobs.
+The last run passed every task in 648 s with two jobs, on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -29,61 +29,61 @@ The last run passed every task in RUNTIME s with two jobs.
      - abc bmc3
      - 14 clocks
      - pass
-     - 81 s
+     - 290 s
    * - ``dbd_sch progress``
      - dispatch rules
      - abc bmc3
      - 32 clocks
      - pass
-     - 43 s
+     - 114 s
    * - ``dbd_sch reach``
      - covers of the paths the checks rely on
      - smtbmc yices
      - 14 clocks
      - pass
-     - 58 s
+     - 134 s
    * - ``dbd_sch_wait wait``
      - dispatch wait bound, 2 VNOs
      - smtbmc yices, k-induction
      - k = 36
      - pass
-     - WAITTIME s
+     - 37 s
    * - ``dbd_sch_order order``
      - record order, 2 VNOs, 8 descriptors
      - smtbmc yices, k-induction
      - k = 4
      - pass
-     - ORDERTIME s
+     - 158 s
    * - ``dbd_sch_order order_reach``
      - two records for each VNO
      - abc bmc3
      - 34 clocks
      - reached at step 32
-     - OREACHTIME s
+     - 5 s
    * - ``dbd_sch_leave leave``
      - exit of every codeword, pages, quota, 2 VNOs, 6 pages, 8 descriptors
      - abc bmc3
      - 17 clocks
      - pass
-     - LEAVETIME s
+     - 58 s
    * - ``dbd_sch_leave leave_reach``
      - a codeword that leaves as a released record
      - abc bmc3
      - 17 clocks
      - reached at step 13
-     - LREACHTIME s
+     - 4 s
    * - ``dbd_out records``
      - release order, producer index, records in flight, burst shape
      - abc bmc3
      - 20 clocks
      - pass
-     - 43 s
+     - 83 s
    * - ``dbd_out reach``
      - covers of the paths the checks rely on
      - smtbmc yices
      - 24 clocks
      - pass
-     - 197 s
+     - 308 s
 
 The record task was run at 24 clocks first. After the statistics inputs of dbd_out were registered it ran past 30 minutes at that depth, so it now stops at 20 clocks, which is short of the first release.
 
