@@ -160,20 +160,18 @@ module dbd_sch_leave (
   );
 
   // CODEWORDS SEEN AT THE PORTS
-  // Per tag: open from the request to its code release, its descriptor, whether it was
+  // Per tag: open from the request to its code release, whether it was
   // demapped while enabled and so leaves as a record, whether out released that record, and
   // the drop it must be counted as otherwise.
   reg [NTAG-1:0] tag_long;
   reg [NTAG-1:0] tag_answered;
   reg [NTAG-1:0] tag_record;
   reg [NTAG-1:0] tag_released;
-  reg [DBD_DESC_W-1:0] tag_desc[0:NTAG-1];
   reg [DBD_EVT_W-1:0] tag_drop[0:NTAG-1];
   reg [DBD_CODE_W-1:0] desc_tag[0:ND-1];
   reg [ND-1:0] with_dmp;
   reg [ND-1:0] with_out;  // demapped while enabled, so it leaves as a record
   reg [DBD_CODE_W-1:0] pending_tag;
-  reg pending_long;
 
 
   wire adm_take = hdr_adm_valid && sch_adm_ready;
@@ -192,7 +190,6 @@ module dbd_sch_leave (
 
   integer t;
   integer v;
-  integer q;
   always @(posedge clk) begin
     if (!rst_n) begin
       tag_open <= {NTAG{1'b0}};
@@ -226,10 +223,8 @@ module dbd_sch_leave (
     end
     if (adm_take) begin
       pending_tag  <= request_tag;
-      pending_long <= hdr_adm_long;
     end
     if (sch_adm_valid) begin
-      tag_desc[pending_tag] <= sch_adm_desc;
       desc_tag[sch_adm_desc] <= pending_tag;
     end
   end
