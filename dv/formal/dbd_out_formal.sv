@@ -20,7 +20,7 @@ module dbd_out_formal (
   localparam int NV = DBD_NVNO;
   localparam int ND = DBD_NDESC;
   localparam int BASE_W = DBD_AXI_AW - 6;
-  localparam int READ_LATENCY = 2;  // LLR buffer read data after the grant
+  localparam int READ_LATENCY = 3;  // LLR buffer read data after the grant
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
