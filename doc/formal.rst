@@ -131,7 +131,7 @@ For ``dbd_out``:
 
 * Ring base, size, stride, consumer index and the enables are constant. A ring has at most 2^14 entries, ends inside the 32-bit space and has a stride that holds the record (64 bytes plus ``sch_rec_bytes``).
 * Record requests come for VNOs 0 and 1, with descriptors 0 to 7 not held by out, ``sch_rec_bytes`` a multiple of 8 up to 128 (16 payload beats) and a page below 85.
-* ``sch_out_gnt`` comes only with ``out_rd_req`` and ``sch_out_rvalid`` follows ``READ_LATENCY`` clocks later, a localparam of the wrapper (2).
+* ``sch_out_gnt`` comes only with ``out_rd_req`` and ``sch_out_rvalid`` follows ``READ_LATENCY`` clocks later, a localparam of the wrapper (3).
 * A write response comes only for an ID with an address accepted and not yet answered. Ready signals and response codes are free.
 
 Properties
