@@ -4,7 +4,7 @@ export TMPDIR := /tmp
 TOP_F := rtl/dbd_top.f
 INC := -Irtl/include
 
-.PHONY: all lint test elab model mutants pnr synth coverage clean
+.PHONY: all lint test elab model mutants pnr synth coverage gl_reset gl_test clean
 
 all: lint elab test
 
@@ -53,6 +53,17 @@ UNIT ?= hdr
 PNR_TARGET ?= finish
 pnr:
 	scripts/pnr.sh $(UNIT) $(PNR_TARGET)
+
+# GATE LEVEL (outside CI)
+# The synthesized netlist through reset from unknown state in Icarus, and one top-level test.
+# GL_UNIT=hdr runs the reset check on that unit netlist and the test with it inside the RTL top.
+GL_UNIT ?= top
+GL_NETLIST ?= build/synth/$(GL_UNIT)/netlist.v
+gl_reset:
+	scripts/gl_reset.sh $(GL_NETLIST) $(GL_UNIT)
+
+gl_test:
+	scripts/gl_test.sh $(GL_NETLIST) $(GL_UNIT)
 
 # FORMAL: every SymbiYosys task of dv/formal, two at a time, logs in build/formal
 .PHONY: formal

@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Gate-level reset from unknown state in Icarus: scripts/gl_reset.sh NETLIST [UNIT]
+set -uo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+netlist=$(realpath -m "$1")
+unit=${2:-top}
+cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+out=$root/build/gl/reset_$unit
+cd "$root"
+
+if [ "$unit" = top ]; then
+  tb=tb_gl_reset
+else
+  tb=tb_gl_reset_$unit
+fi
+[ -f "dv/gl/$tb.v" ] || { echo "FAIL gl_reset $unit: no testbench dv/gl/$tb.v"; exit 1; }
+rm -rf "$out"
+scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_reset $unit: netlist"; exit 1; }
+
+# The PDK models start every flop unknown (no initial block in the cells or UDPs), as do the SRAM
+# models. Their specify blocks are ignored, and Icarus then ties the delayed timing-check nets to
+# the cell pins.
+start=$SECONDS
+iverilog -g2012 -o "$out/sim.vvp" -s "$tb" \
+  "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" dv/models/*.sv \
+  "$out/wrapper.v" "$out/netlist.v" "dv/gl/$tb.v" >"$out/build.log" 2>&1 \
+  || { grep -v "sorry: ifnone" "$out/build.log" | tail -20; echo "FAIL gl_reset $unit: build"; exit 1; }
+echo "gl_reset $unit: built in $((SECONDS - start)) s"
+
+start=$SECONDS
+vvp -n "$out/sim.vvp" >"$out/run.log" 2>&1
+status=$?
+echo "gl_reset $unit: ran in $((SECONDS - start)) s"
+tail -5 "$out/run.log"
+if [ $status -ne 0 ] || ! grep -q "^PASS" "$out/run.log" || grep -q "^ERROR\|^FATAL\|^FAIL" "$out/run.log"; then
+  echo "FAIL gl_reset $unit: see $out/run.log"
+  exit 1
+fi
