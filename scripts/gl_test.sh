@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# One top-level test on the synthesized netlist in Verilator: scripts/gl_test.sh NETLIST [UNIT]
+# UNIT=top runs the whole netlist, another unit runs its netlist inside the RTL top.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+netlist=$(realpath -m "$1")
+unit=${2:-top}
+scenario=${GL_SCENARIO:-one_carrier_qpsk}
+out=$root/build/gl/test_$unit
+obj=$out/obj
+cd "$root"
+
+rm -rf "$out"
+mkdir -p "$out/$scenario"
+scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_test $unit: netlist"; exit 1; }
+
+# every cell of the netlist needs a model
+missing=$(grep -o '^  sg13g2_[a-z0-9_]* ' "$out/netlist.v" | sort -u | awk '{print $1}' \
+  | grep -vxF -f <(grep -o '^module sg13g2_[a-z0-9_]*' dv/gl/sg13g2_cells.v | awk '{print $2}'))
+[ -z "$missing" ] || { echo "FAIL gl_test $unit: no model for $missing"; exit 1; }
+
+PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out "$out/$scenario" \
+  >"$out/$scenario/model.log" 2>&1 || { tail -20 "$out/$scenario/model.log"; echo "FAIL gl_test $unit: model"; exit 1; }
+
+# Bound checkers look at RTL signals inside the units, so those of the netlist part are left out.
+# The whole netlist gets stand-ins for the top checker and bus monitor instead.
+if [ "$unit" = top ]; then
+  rtl=()
+  tb=($(grep -v '^dv/checkers/\|dbd_bus_monitor' dv/top/tb.f) dv/gl/dbd_gl_stubs.sv)
+else
+  rtl=($(grep -v "^rtl/$unit/" rtl/dbd_top.f))
+  tb=($(grep -v "^dv/checkers/dbd_${unit}_sva.sv" dv/top/tb.f))
+fi
+
+start=$SECONDS
+verilator --binary --timing --assert -j "${GL_JOBS:-2}" -O2 \
+  -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+  -Irtl/include -Idv/common \
+  --top-module tb_top -Mdir "$obj" \
+  dv/gl/sg13g2_cells.v dv/models/*.sv "$out/wrapper.v" "$out/netlist.v" "${rtl[@]}" "${tb[@]}" \
+  >"$out/build.log" 2>&1 || { tail -40 "$out/build.log"; echo "FAIL gl_test $unit: build"; exit 1; }
+echo "gl_test $unit: built in $((SECONDS - start)) s"
+
+start=$SECONDS
+seed=$(( $(printf "%s" "$scenario" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
+cd "$out/$scenario"
+"$obj/Vtb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$out/$scenario" >run.log 2>&1
+echo "gl_test $unit: ran in $((SECONDS - start)) s"
+tail -5 run.log
+if ! grep -q "^PASS" run.log || grep -q "^FAIL\|%Error\|Assertion failed" run.log; then
+  echo "FAIL gl_test $unit $scenario"
+  exit 1
+fi
