@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level reset from unknown state in Icarus: scripts/gl_reset.sh NETLIST [UNIT]
+# UNIT=top runs the whole netlist, another unit runs its netlist inside the RTL top.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 netlist=$(realpath -m "$1")
@@ -8,22 +9,18 @@ cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 out=$root/build/gl/reset_$unit
 cd "$root"
 
-if [ "$unit" = top ]; then
-  tb=tb_gl_reset
-else
-  tb=tb_gl_reset_$unit
-fi
-[ -f "dv/gl/$tb.v" ] || { echo "FAIL gl_reset $unit: no testbench dv/gl/$tb.v"; exit 1; }
 rm -rf "$out"
 scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_reset $unit: netlist"; exit 1; }
+rtl=()
+[ "$unit" = top ] || rtl=($(grep -v "^rtl/$unit/" rtl/dbd_top.f))
 
 # The PDK models start every flop unknown (no initial block in the cells or UDPs), as do the SRAM
-# models. Their specify blocks are ignored, and Icarus then ties the delayed timing-check nets to
-# the cell pins.
+# models, and the RTL has no initial values either. The cells' specify blocks are ignored, and
+# Icarus then ties the delayed timing-check nets to the cell pins.
 start=$SECONDS
-iverilog -g2012 -o "$out/sim.vvp" -s "$tb" \
+iverilog -g2012 -Irtl/include -o "$out/sim.vvp" -s tb_gl_reset \
   "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" dv/models/*.sv \
-  "$out/wrapper.v" "$out/netlist.v" "dv/gl/$tb.v" >"$out/build.log" 2>&1 \
+  "$out/wrapper.v" "$out/netlist.v" "${rtl[@]}" dv/gl/tb_gl_reset.v >"$out/build.log" 2>&1 \
   || { grep -v "sorry: ifnone" "$out/build.log" | tail -20; echo "FAIL gl_reset $unit: build"; exit 1; }
 echo "gl_reset $unit: built in $((SECONDS - start)) s"
 
