@@ -9,6 +9,10 @@ cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 out=$root/build/gl/reset_$unit
 cd "$root"
 
+# A memory limit, so a netlist too large for this machine fails its build instead of starving others
+mem_gb=${GL_MEM_GB:-16}
+ulimit -v $((mem_gb * 1024 * 1024))
+
 rm -rf "$out"
 scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_reset $unit: netlist"; exit 1; }
 rtl=()
@@ -21,7 +25,7 @@ start=$SECONDS
 iverilog -g2012 -Irtl/include -o "$out/sim.vvp" -s tb_gl_reset \
   "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" dv/models/*.sv \
   "$out/wrapper.v" "$out/netlist.v" "${rtl[@]}" dv/gl/tb_gl_reset.v >"$out/build.log" 2>&1 \
-  || { grep -v "sorry: ifnone" "$out/build.log" | tail -20; echo "FAIL gl_reset $unit: build"; exit 1; }
+  || { grep -v "sorry: ifnone" "$out/build.log" | tail -20; echo "FAIL gl_reset $unit: build (memory limit ${mem_gb} GB)"; exit 1; }
 echo "gl_reset $unit: built in $((SECONDS - start)) s"
 
 start=$SECONDS

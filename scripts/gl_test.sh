@@ -10,6 +10,10 @@ out=$root/build/gl/test_$unit
 obj=$out/obj
 cd "$root"
 
+# A memory limit, so a netlist too large for this machine fails its build instead of starving others
+mem_gb=${GL_MEM_GB:-16}
+ulimit -v $((mem_gb * 1024 * 1024))
+
 rm -rf "$out"
 mkdir -p "$out/$scenario"
 scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_test $unit: netlist"; exit 1; }
@@ -39,7 +43,7 @@ verilator --binary --timing --assert -j "${GL_JOBS:-2}" -O2 \
   -Irtl/include -Idv/common \
   --top-module tb_top -Mdir "$obj" \
   dv/gl/sg13g2_cells.v dv/models/*.sv "$out/wrapper.v" "$out/netlist.v" "${rtl[@]}" "${tb[@]}" \
-  >"$out/build.log" 2>&1 || { tail -40 "$out/build.log"; echo "FAIL gl_test $unit: build"; exit 1; }
+  >"$out/build.log" 2>&1 || { tail -40 "$out/build.log"; echo "FAIL gl_test $unit: build (memory limit ${mem_gb} GB)"; exit 1; }
 echo "gl_test $unit: built in $((SECONDS - start)) s"
 
 start=$SECONDS
