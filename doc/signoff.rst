@@ -82,14 +82,14 @@ What they do not check
 
 * Timing. Both runs have zero delay, without SDF, and the timing checks of the cells are off. Setup and hold are the job of ``make synth`` and ``make pnr``.
 * X in traffic. Only the reset check is four-state, and it runs with idle inputs. The top-level test is two-state.
-* More than one scenario, the bound assertions, and the target measurements.
+* More than one scenario, the bound assertions of the netlist part, and the target measurements.
 * In a mixed run, the RTL part starts from X under RTL semantics, which can hide an X that gates would show.
 
 Results
 -------
 
 The whole-block netlist has not been run. Its synthesis did not finish on the development machine, so both targets fail on the default path with the missing netlist.
-For a size estimate, Icarus took 1.1 GB and 62 s to build the out unit (113,823 cells) inside the RTL top, so the whole block of about 2 million cells would need about 20 GB and is beyond this machine.
+The runs below put one unit's netlist into the RTL top. The out unit drives every control output of the block.
 
 .. list-table::
    :header-rows: 1
@@ -97,16 +97,29 @@ For a size estimate, Icarus took 1.1 GB and 62 s to build the out unit (113,823 
    * - Run
      - Netlist
      - Result
-     - Time
+     - Build
+     - Run
    * - ``make gl_reset GL_UNIT=hdr``
      - hdr, 21,138 cells
      - pass
-     - 32 s build, 12 s run
+     - 32 s
+     - 12 s
    * - ``make gl_reset GL_UNIT=out``
-     - out, 113,823 cells, which drives every control output of the block
+     - out, 113,823 cells
      - pass
-     - 80 s build, 21 s run
+     - 80 s
+     - 21 s
    * - ``make gl_test GL_UNIT=hdr``
      - hdr, 21,138 cells
      - pass, 325 checks, 8 AXI bursts
-     - 719 s build, 58 s run
+     - 719 s
+     - 58 s
+   * - ``make gl_test GL_UNIT=out``
+     - out, 113,823 cells
+     - pass, 325 checks, 8 AXI bursts
+     - 3,099 s
+     - 84 s
+
+The cost grows quickly with the netlist.
+Icarus took 1.1 GB to build the out run, about 10 KB per cell, so the whole block of about 2 million cells would need about 20 GB, more than the memory limit and close to all of the machine.
+Verilator spent about 19 minutes translating the out run and 32 minutes compiling it, against under one minute and 11 minutes for hdr, so a whole-block build is expected to take many hours.
