@@ -26,15 +26,21 @@ missing=$(grep -o '^  sg13g2_[a-z0-9_]* ' "$out/netlist.v" | sort -u | awk '{pri
 PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out "$out/$scenario" \
   >"$out/$scenario/model.log" 2>&1 || { tail -20 "$out/$scenario/model.log"; echo "FAIL gl_test $unit: model"; exit 1; }
 
-# Bound checkers look at RTL signals inside the units, so those of the netlist part are left out.
-# The whole netlist gets stand-ins for the top checker and bus monitor instead.
+# Bound modules look at RTL signals inside the units, so those bound into the netlist part are
+# left out. The whole netlist gets stand-ins for the top checker and bus monitor instead.
+rtl=()
+bound="^bind dbd_${unit}[ _]"
 if [ "$unit" = top ]; then
-  rtl=()
-  tb=($(grep -v '^dv/checkers/\|dbd_bus_monitor' dv/top/tb.f) dv/gl/dbd_gl_stubs.sv)
+  bound="^bind "
 else
   rtl=($(grep -v "^rtl/$unit/" rtl/dbd_top.f))
-  tb=($(grep -v "^dv/checkers/dbd_${unit}_sva.sv" dv/top/tb.f))
 fi
+tb=()
+for file in $(cat dv/top/tb.f); do
+  grep -q "$bound" "$file" || tb+=("$file")
+done
+[ "$unit" = top ] && tb+=(dv/gl/dbd_gl_stubs.sv)
+echo "gl_test $unit: testbench ${tb[*]}" >"$out/files.txt"
 
 start=$SECONDS
 verilator --binary --timing --assert -j "${GL_JOBS:-2}" -O2 \
