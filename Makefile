@@ -56,7 +56,7 @@ pnr:
 
 # GATE LEVEL (outside CI)
 # The synthesized netlist through reset from unknown state in Icarus, and one top-level test.
-# GL_UNIT=hdr runs the reset check on that unit netlist and the test with it inside the RTL top.
+# GL_UNIT=<unit> runs both with that unit's netlist inside the RTL top.
 GL_UNIT ?= top
 GL_NETLIST ?= build/synth/$(GL_UNIT)/netlist.v
 gl_reset:

@@ -72,10 +72,11 @@ A cell type of the netlist that the file lacks fails the target before the build
 We compared every combinational cell of the file with the PDK model in Icarus over all its input values, and they agree.
 The simulation is two-state and starts every flop from a random value, like the RTL tests.
 
-The bound checkers of ``dv/checkers`` look at signals inside the units, which a flat netlist does not have, so they are left out of the netlist part.
+The bound checkers of ``dv/checkers`` and the bus monitor look at signals inside the units, which a flat netlist does not have.
+Every testbench file that binds a module into the netlist part is therefore left out, found by its ``bind`` statement.
 With the whole block, ``dv/gl/dbd_gl_stubs.sv`` stands in for the top checker and the bus monitor.
 The testbench's window accounting then compares the netlist's counters with the model's expected counters instead of with the windows on btp's bus, and a scenario that measures a target (it needs the decoder buses) fails at once.
-With one unit as netlist, only that unit's checker is left out.
+With one unit as netlist, only the checkers bound into that unit are left out.
 
 What they do not check
 ----------------------
