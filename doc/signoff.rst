@@ -77,6 +77,7 @@ Every testbench file that binds a module into the netlist part is therefore left
 With the whole block, ``dv/gl/dbd_gl_stubs.sv`` stands in for the top checker and the bus monitor.
 The testbench's window accounting then compares the netlist's counters with the model's expected counters instead of with the windows on btp's bus, and a scenario that measures a target (it needs the decoder buses) fails at once.
 With one unit as netlist, only the checkers bound into that unit are left out.
+We ran ``one_carrier_qpsk`` once on the RTL top with the stand-ins in place of the real checker and monitor, and it passed with the same 325 checks.
 
 What they do not check
 ----------------------
