@@ -25,6 +25,8 @@ missing=$(grep -o '^  sg13g2_[a-z0-9_]* ' "$out/netlist.v" | sort -u | awk '{pri
 
 PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out "$out/$scenario" \
   >"$out/$scenario/model.log" 2>&1 || { tail -20 "$out/$scenario/model.log"; echo "FAIL gl_test $unit: model"; exit 1; }
+# a scenario in checking mode is judged from a port log bound inside the RTL top, which is left out here
+[ ! -f "$out/$scenario/check.json" ] || { echo "FAIL gl_test $unit: $scenario runs in checking mode"; exit 1; }
 
 # Bound modules look at RTL signals inside the units, so those bound into the netlist part are
 # left out. The whole netlist gets stand-ins for the top checker and bus monitor instead.
