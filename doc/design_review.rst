@@ -180,3 +180,28 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - The per-counter sum is registered first and added in the next clock, so counts appear one clock later.
      - ``unit out calm_sea``; top-level ``bus_error``
+   * - DR-34
+     - det placed a window's nominal preamble position without the ddc and mf filter delay, so the search half-width W had to cover 19 to 25 samples of known delay on top of the timing uncertainty.
+     - minor
+     - A per-carrier register ``CAR_FDELAY`` gives the filter delay in 2-sps samples, and the nominal position adds it. W now covers only timing uncertainty (W = 1 is the smallest legal value, the scenarios use W = 2).
+     - det unit seeds ``narrow_window_slow`` (0.25 Msym/s) and ``narrow_window_fast`` (16 Msym/s) at W = 1; every top-level scenario
+   * - DR-35
+     - A Gardner pipeline valid forced high in reset (mutant M32) survived every test, because the loop state it touches is cleared at each burst start.
+     - minor
+     - Checker properties require every stage valid of the correlator, interpolator, symbol and Gardner pipelines to follow the previous stage's valid by one clock.
+     - det unit seed ``calm_sea`` kills M32
+   * - DR-36
+     - The det power sums and position update were accumulated in one clock, and the correlator, interpolator and Gardner products took one stage.
+     - minor
+     - The sums are split over two stages and every product uses the shared two-stage multiplier. Results are unchanged.
+     - every ``unit det`` seed, bit-exact to the model
+   * - DR-37
+     - The top-level model decided aborts after admission, refused table writes, flushes and quota drops from latency estimates with margins, so no scenario put them close together, and one marker per 2-bit superframe number limited a scenario to four superframes.
+     - minor
+     - A checking mode gives each burst a set of allowed outcomes and checks the run afterwards from the AXI port, interrupt, APB and scheduler logs. Markers are kept by a running superframe index.
+     - top-level ``random_north_sea`` and ``random_monsoon`` (8 VNOs, 8 carriers, 23 superframes with a reset)
+   * - DR-38
+     - A W1C clear, an IRQ mask write, a RING_CONS write, a RESTART or disable, AXI_STOP, a quota or enable write, a plan write and a carrier disable could each meet a hardware event in one clock, and the specification gave no outcome for most of these pairs.
+     - minor
+     - The interface note lists every such pair with its outcome.
+     - 24 directed unit tests ``unit meet_out``, ``meet_sch``, ``meet_btp`` and ``meet_det``, one per pair
