@@ -35,7 +35,7 @@ Register behaviour
 These rules add to the register map of the interface note.
 
 * ``VNO_ICAP`` is driven to ``cfg_vno_icap`` as written, except that 0 is driven as 1.
-* ``VNO_CTRL.RESTART`` written 1 asks for a restart. HALTED clears in the first clock in which the VNO has no record left in out (every record of a halted ring is released as 'bus error', so this happens without software action). Writing RESTART to a ring that is not halted does nothing.
+* ``VNO_CTRL.RESTART`` written 1 asks for a restart. HALTED clears in the first clock in which the VNO has no record left in out (every record of a halted ring is released as 'bus error', so this happens without software action). The restart is taken only if HALTED is set in the first access clock of the write, and once taken it is kept through later error responses until HALTED clears. Writing RESTART to a ring that is not halted does nothing.
 * ``VNO_STATUS`` bits 2:0 are cleared by writing 1. A set event and a clear in the same clock leave the bit set.
 * ``MF_OVF[c]`` is set by each ``mf_ovf[c]`` pulse, which also adds one to ``CAR_OVF_COUNT`` of carrier c, saturating at 65535. A pulse and a clear in one clock leave the bit set.
 * ``VNO_PAGES`` reads ``sch_vno_pages``, the pages sch counts as held.

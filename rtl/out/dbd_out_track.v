@@ -86,6 +86,7 @@ module dbd_out_track (
   reg [OUT_NBURST_W-1:0] s0_wait[0:DBD_NVNO-1];  // bursts awaiting a response
   reg [OUT_NBURST_W-1:0] s1_wait[0:DBD_NVNO-1];
   reg [DBD_NVNO-1:0] restart_pend;
+  reg [DBD_NVNO-1:0] halted_before;  // ring_halted of the clock before
 
   genvar gv;
   generate
@@ -200,6 +201,7 @@ module dbd_out_track (
       ring_halted    <= {DBD_NVNO{1'b0}};
       set_bus_error  <= {DBD_NVNO{1'b0}};
       restart_pend   <= {DBD_NVNO{1'b0}};
+      halted_before  <= {DBD_NVNO{1'b0}};
       out_rel_valid  <= 1'b0;
       out_rel_err    <= 1'b0;
       out_rel_desc   <= {DBD_DESC_W{1'b0}};
@@ -226,9 +228,13 @@ module dbd_out_track (
       end
 
       // halt and restart
+      // The RESTART pulse comes one clock after its register write, so it is taken only if the
+      // ring was halted in the write clock as well. A pending restart survives later error
+      // responses, and the error that halts a ring never finds one.
       set_bus_error <= {DBD_NVNO{1'b0}};
+      halted_before <= ring_halted;
       for (i = 0; i < DBD_NVNO; i = i + 1) begin
-        if (vno_restart[i] && ring_halted[i]) restart_pend[i] <= 1'b1;
+        if (vno_restart[i] && halted_before[i] && ring_halted[i]) restart_pend[i] <= 1'b1;
         if (ring_halted[i] && restart_pend[i] && (s_valid[i] == {OUT_SLOTS{1'b0}}) &&
             !queue_nonempty[i] && !(drop_valid && (drop_vno == i[DBD_VNO_W-1:0]))) begin
           ring_halted[i]  <= 1'b0;
@@ -236,7 +242,6 @@ module dbd_out_track (
         end
         if (resp_valid && resp_err && (resp_vno == i[DBD_VNO_W-1:0])) begin
           ring_halted[i]   <= 1'b1;
-          restart_pend[i]  <= 1'b0;
           set_bus_error[i] <= 1'b1;
         end
       end
