@@ -199,6 +199,60 @@ module dbd_out_rec_sva #(
 
 endmodule
 
+module dbd_out_track_sva #(
+    parameter int NV = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NV-1:0] vno_restart,
+    input logic [NV-1:0] queue_nonempty,
+    input logic drop_valid,
+    input logic [2:0] drop_vno,
+    input logic [NV*2-1:0] slot_valid,
+    input logic [NV-1:0] ring_halted,
+    input logic [NV-1:0] restart_pend
+);
+
+  // RESTART TAKEN
+  // Rebuilt from the ports: a RESTART pulse counts when the ring was halted in the clock of its
+  // write, the clock before the pulse, and it is kept until HALTED clears.
+  logic [NV-1:0] halted_before;
+  logic [NV-1:0] asked;
+  logic [NV-1:0] empty;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_before <= '0;
+      asked <= '0;
+    end else begin
+      halted_before <= ring_halted;
+      asked <= ring_halted & (asked | (vno_restart & halted_before));
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NV; v++) begin
+      empty[v] = slot_valid[v*2+:2] == 2'b00 && !queue_nonempty[v] && !(drop_valid && drop_vno == v);
+    end
+  end
+
+  a_pend_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) (restart_pend & ~ring_halted) == '0);
+
+  genvar gv;
+  generate
+    for (gv = 0; gv < NV; gv++) begin : g_restart
+      // a halted ring with a restart taken and no record left in out clears HALTED
+      a_restart_clears :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        asked[gv] && ring_halted[gv] && empty[gv] |=> !ring_halted[gv]);
+      // and HALTED clears only after a restart taken
+      a_clear_asked :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(ring_halted[gv]) |-> asked[gv]);
+    end
+  endgenerate
+
+endmodule
+
 module dbd_out_axi_sva #(
     parameter int DEPTH = 32
 ) (
@@ -258,4 +312,16 @@ bind dbd_out_axi dbd_out_axi_sva u_out_axi_sva (
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
     .m_axi_wlast (m_axi_wlast)
+);
+
+bind dbd_out_track dbd_out_track_sva u_out_track_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .vno_restart   (vno_restart),
+    .queue_nonempty(queue_nonempty),
+    .drop_valid    (drop_valid),
+    .drop_vno      (drop_vno),
+    .slot_valid    (slot_valid),
+    .ring_halted   (ring_halted),
+    .restart_pend  (restart_pend)
 );
