@@ -61,6 +61,11 @@ It comes 2 clocks after the transfer for a refusal, 3 clocks for a granted N = 1
 
 A quota lowered below the pages a VNO already holds takes nothing back. The VNO is refused until its pages fall below the new quota.
 
+A ``cfg_vno_quota`` change that reaches the port in the clock after the decision comes from a register write in the decision clock, and the decision must follow the smaller of the two quotas.
+So in the first allocation clock the grant is checked again against the quota at the port, with ``used(v)`` and ``need`` of the decision.
+If it no longer fits, no page is taken, ``used(v)`` and the free count are restored at the end of that clock (``sch_vno_pages`` shows the withdrawn pages for that one clock) and the descriptor is released at once.
+The request is then decided again in the next clock as a refusal, counted as 'quota', with a descriptor of its own, and answered 4 clocks after the transfer.
+
 Descriptor
 ~~~~~~~~~~
 
@@ -176,7 +181,7 @@ Events in one clock
 Checks
 ~~~~~~
 
-The bound checker asserts that ``used(v)`` only grows through a grant that keeps it within ``quota(v)``, that a page is taken only while free and freed only while taken, that the free count equals the number of free pages not yet reserved, that a descriptor is taken only while free and ends exactly once, that dmp and ldpc address only a descriptor that holds pages, and that the deficits stay inside the range above.
+The bound checker asserts that ``used(v)`` only grows through a grant that keeps it within ``quota(v)`` of the decision clock, that no page is taken in the first allocation clock above the quota at the port, that a page is taken only while free and freed only while taken, that the free count equals the number of free pages not yet reserved, that a descriptor is taken only while free and ends exactly once, that dmp and ldpc address only a descriptor that holds pages, and that the deficits stay inside the range above.
 
 Unit test vectors
 ~~~~~~~~~~~~~~~~~

@@ -111,6 +111,8 @@ module dbd_sch_adm_sva #(
     input logic desc_any,
     input logic [6:0] desc_pick,
     input logic alloc_step,
+    input logic alloc_take,
+    input logic [2:0] req_vno,
     input logic [6:0] page_pick,
     input logic free_clear,
     input logic [6:0] pt_rd_page,
@@ -174,15 +176,21 @@ module dbd_sch_adm_sva #(
   a_desc_never_short :
   assert property (@(posedge clk) disable iff (!rst_n) adm_state == 2'd1 |-> desc_any);
 
+  // QUOTA
+  // A grant keeps used(v) within the quota of its decision clock. A quota written in that clock
+  // reaches the port in the first allocation clock, where no page may be taken above it.
   genvar gv;
   generate
     for (gv = 0; gv < NV; gv++) begin : g_quota
       a_quota :
       assert property (@(posedge clk) disable iff (!rst_n)
         sch_vno_pages[gv*7+:7] > $past(sch_vno_pages[gv*7+:7]) |->
-        sch_vno_pages[gv*7+:7] <= cfg_vno_quota[gv*7+:7]);
+        sch_vno_pages[gv*7+:7] <= $past(cfg_vno_quota[gv*7+:7]));
     end
   endgenerate
+  a_quota_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_take && alloc_index == 2'd0 |-> sch_vno_pages[req_vno*7+:7] <= cfg_vno_quota[req_vno*7+:7]);
 
   // EVERY DESCRIPTOR ENDS EXACTLY ONCE
   logic [ND-1:0] ended;
@@ -318,6 +326,8 @@ bind dbd_sch_adm dbd_sch_adm_sva u_adm_sva (
     .desc_any         (desc_any),
     .desc_pick        (desc_pick),
     .alloc_step       (alloc_step),
+    .alloc_take       (alloc_take),
+    .req_vno          (req_vno),
     .page_pick        (page_pick),
     .free_clear       (free_clear),
     .pt_rd_page       (pt_rd_page),

@@ -201,6 +201,8 @@ module dbd_sch_adm (
   reg req_long;
   reg [DBD_DESC_W-1:0] req_desc;
   reg [SCH_PIDX_W-1:0] alloc_index;
+  reg [SCH_USED_W:0] grant_after;  // used(v) + need of the grant
+  reg req_cut;  // grant withdrawn, to be decided again as a refusal
 
   wire [SCH_USED_W:0] req_need = req_long ? SCH_LONG_PAGES[SCH_USED_W:0] : 1;
   wire [SCH_USED_W:0] req_after = {1'b0, used[req_vno]} + req_need;
@@ -208,18 +210,25 @@ module dbd_sch_adm (
   wire [31:0] req_index = {{(32 - DBD_VNO_W) {1'b0}}, req_vno};
   wire [DBD_QUOTA_W-1:0] req_quota = cfg_vno_quota[req_index*QUOTA_STEP+:DBD_QUOTA_W];
   wire req_fits = (req_after <= {1'b0, req_quota}) && ({1'b0, free_count} >= req_need);
-  wire req_grant = cfg_vno_en[req_vno] && req_fits;
+  wire req_grant = cfg_vno_en[req_vno] && req_fits && !req_cut;
 
   wire adm_take = hdr_adm_valid && sch_adm_ready;
   wire adm_decide = (adm_state == SCH_ADM_CHECK) && desc_any;
   wire adm_granted = adm_decide && req_grant;
   wire adm_denied = adm_decide && !req_grant;
   wire alloc_step = (adm_state == SCH_ADM_ALLOC);
-  wire alloc_last = alloc_step && (!req_long || (alloc_index == SCH_LONG_PAGES[SCH_PIDX_W-1:0] - 1'b1));
+
+  // A quota written in the decision clock reaches the port one clock later. The grant is checked
+  // against it in the first allocation clock and withdrawn before a page is taken, so the
+  // decision follows the smaller of the two quotas.
+  wire alloc_cut = alloc_step && (alloc_index == {SCH_PIDX_W{1'b0}}) &&
+                   (grant_after > {1'b0, req_quota});
+  wire alloc_take = alloc_step && !alloc_cut;
+  wire alloc_last = alloc_take && (!req_long || (alloc_index == SCH_LONG_PAGES[SCH_PIDX_W-1:0] - 1'b1));
 
   // The page list entry is written in the clock the page is taken, so a dmp write granted in
   // the clock of the answer already finds it.
-  assign pt_wr_en   = alloc_step;
+  assign pt_wr_en   = alloc_take;
   assign pt_wr_addr = {req_desc, alloc_index};
   assign pt_wr_page = page_pick;
 
@@ -231,6 +240,7 @@ module dbd_sch_adm (
       sch_adm_grant <= 1'b0;
       meta_wr_en    <= 1'b0;
       alloc_index   <= {SCH_PIDX_W{1'b0}};
+      req_cut       <= 1'b0;
     end else begin
       sch_adm_valid <= 1'b0;
       meta_wr_en    <= 1'b0;
@@ -246,6 +256,7 @@ module dbd_sch_adm (
           if (desc_any) begin
             meta_wr_en  <= 1'b1;
             alloc_index <= {SCH_PIDX_W{1'b0}};
+            req_cut     <= 1'b0;
             if (req_grant) begin
               adm_state <= SCH_ADM_ALLOC;
             end else begin
@@ -257,12 +268,17 @@ module dbd_sch_adm (
           end
         end
         SCH_ADM_ALLOC: begin
-          alloc_index <= alloc_index + 1'b1;
-          if (alloc_last) begin
-            sch_adm_valid <= 1'b1;
-            sch_adm_grant <= 1'b1;
-            sch_adm_ready <= 1'b1;
-            adm_state     <= SCH_ADM_IDLE;
+          if (alloc_cut) begin
+            req_cut   <= 1'b1;
+            adm_state <= SCH_ADM_CHECK;
+          end else begin
+            alloc_index <= alloc_index + 1'b1;
+            if (alloc_last) begin
+              sch_adm_valid <= 1'b1;
+              sch_adm_grant <= 1'b1;
+              sch_adm_ready <= 1'b1;
+              adm_state     <= SCH_ADM_IDLE;
+            end
           end
         end
         default: adm_state <= SCH_ADM_IDLE;
@@ -287,6 +303,7 @@ module dbd_sch_adm (
     end
     if (adm_decide) begin
       req_desc     <= desc_pick;
+      grant_after  <= req_after;
       sch_adm_desc <= desc_pick;
       meta_wr_addr <= desc_pick;
     end
@@ -414,8 +431,11 @@ module dbd_sch_adm (
   end
 
   // DESCRIPTORS
-  wire [DBD_NDESC-1:0] desc_release = (free_state == SCH_FREE_END) ? (desc_one << free_desc) :
-                                      {DBD_NDESC{1'b0}};
+  // The descriptor of a withdrawn grant goes straight back, because the refusal that follows
+  // takes a descriptor of its own.
+  wire [DBD_NDESC-1:0] desc_release =
+      ((free_state == SCH_FREE_END) ? (desc_one << free_desc) : {DBD_NDESC{1'b0}}) |
+      (alloc_cut ? (desc_one << req_desc) : {DBD_NDESC{1'b0}});
   wire [DBD_NDESC-1:0] desc_take = adm_decide ? (desc_one << desc_pick) : {DBD_NDESC{1'b0}};
 
   assign desc_busy_next = (desc_busy & ~desc_release) | desc_take;
@@ -439,7 +459,7 @@ module dbd_sch_adm (
   // PAGES AND COUNTS
   wire [SCH_USED_W-1:0] grant_need = req_need[SCH_USED_W-1:0];
   wire [ DBD_NPAGE-1:0] page_one = {{(DBD_NPAGE - 1) {1'b0}}, 1'b1};
-  wire [ DBD_NPAGE-1:0] page_take = alloc_step ? (page_one << page_pick) : {DBD_NPAGE{1'b0}};
+  wire [ DBD_NPAGE-1:0] page_take = alloc_take ? (page_one << page_pick) : {DBD_NPAGE{1'b0}};
   wire [ DBD_NPAGE-1:0] page_clear = free_clear ? (page_one << pt_rd_page) : {DBD_NPAGE{1'b0}};
 
   assign page_used_next = (page_used | page_take) & ~page_clear;
@@ -452,10 +472,12 @@ module dbd_sch_adm (
     end else begin
       page_used <= page_used_next;
       free_count <= free_count - (adm_granted ? grant_need : {SCH_USED_W{1'b0}}) +
+                    (alloc_cut ? grant_need : {SCH_USED_W{1'b0}}) +
                     {{(SCH_USED_W - 1) {1'b0}}, free_clear};
       for (i = 0; i < DBD_NVNO; i = i + 1) begin
         used[i] <= used[i] +
                    ((adm_granted && (req_vno == i[DBD_VNO_W-1:0])) ? grant_need : {SCH_USED_W{1'b0}}) -
+                   ((alloc_cut && (req_vno == i[DBD_VNO_W-1:0])) ? grant_need : {SCH_USED_W{1'b0}}) -
                    {{(SCH_USED_W - 1) {1'b0}}, free_clear && (free_vno == i[DBD_VNO_W-1:0])};
       end
     end
