@@ -171,3 +171,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_buf.v" -match "*'acq_ofs'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_acq.v" -match "*'feed_tau'*"
 // a + c is below 2^51, so the top bit of the high half is always clear.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_acq.v" -match "*'sum_hi'*"
+
+// SCH
+// The offset is below 24, so its upper bits are always zero.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sch/dbd_sch_port.v" -match "*'grant_offset_full'*"
+// A grant only starts with free_count >= need, so a free page always exists when one is taken.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sch/dbd_sch_adm.v" -match "*'page_any_next'*"

@@ -42,12 +42,9 @@ module dbd_out_apb (
     ldpc_cfg_rdata,
     ldpc_cfg_err
 );
-  // Shared constants, not all of them are used in this module.
-  /* verilator lint_off UNUSEDPARAM */
 
   `include "dbd_defs.vh"
   `include "dbd_out_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

@@ -48,12 +48,9 @@ module dbd_out_regs (
     stat_rd_data,
     irq
 );
-  // Shared constants, not all of them are used in this module.
-  /* verilator lint_off UNUSEDPARAM */
 
   `include "dbd_defs.vh"
   `include "dbd_out_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -127,6 +124,8 @@ module dbd_out_regs (
   wire [DBD_CAR_W-1:0] car_sel = reg_addr[7:5];
   wire [2:0] car_word = reg_addr[4:2];
   wire [DBD_VNO_W-1:0] vno_sel = reg_addr[8:6];
+  wire signed [31:0] car_index = $signed({{(32 - DBD_CAR_W) {1'b0}}, car_sel});
+  wire signed [31:0] vno_index = $signed({{(32 - DBD_VNO_W) {1'b0}}, vno_sel});
   wire [3:0] vno_word = reg_addr[5:2];
 
   wire [1:0] unused_byte_addr = reg_addr[1:0];
@@ -175,30 +174,30 @@ module dbd_out_regs (
       case (car_word)
         OUT_CAR_CTRL: begin
           reg_rdata = {
-            cfg_car_loop[car_sel*8+:8],
+            cfg_car_loop[car_index*8+:8],
             3'd0,
-            cfg_car_win[car_sel*DBD_WIN_W+:DBD_WIN_W],
+            cfg_car_win[car_index*DBD_WIN_W+:DBD_WIN_W],
             1'b0,
-            cfg_car_l0[car_sel*DBD_L0_W+:DBD_L0_W],
-            cfg_car_uwsel[car_sel*DBD_UWSEL_W+:DBD_UWSEL_W],
-            cfg_car_rolloff[car_sel*2+:2],
-            cfg_car_decim[car_sel*3+:3],
+            cfg_car_l0[car_index*DBD_L0_W+:DBD_L0_W],
+            cfg_car_uwsel[car_index*DBD_UWSEL_W+:DBD_UWSEL_W],
+            cfg_car_rolloff[car_index*2+:2],
+            cfg_car_decim[car_index*3+:3],
             cfg_car_en[car_sel]
           };
         end
-        OUT_CAR_NCO:    reg_rdata = cfg_car_nco[car_sel*32+:32];
-        OUT_CAR_MFSTEP: reg_rdata = cfg_car_mfstep[car_sel*32+:32];
-        OUT_CAR_CPS:    reg_rdata = {8'd0, cfg_car_cps[car_sel*24+:24]};
-        OUT_CAR_DUEOFS: reg_rdata = {8'd0, cfg_car_dueofs[car_sel*24+:24]};
+        OUT_CAR_NCO:    reg_rdata = cfg_car_nco[car_index*32+:32];
+        OUT_CAR_MFSTEP: reg_rdata = cfg_car_mfstep[car_index*32+:32];
+        OUT_CAR_CPS:    reg_rdata = {8'd0, cfg_car_cps[car_index*24+:24]};
+        OUT_CAR_DUEOFS: reg_rdata = {8'd0, cfg_car_dueofs[car_index*24+:24]};
         OUT_CAR_REGION: begin
-          reg_rdata = {4'd0, cfg_car_rsize[car_sel*12+:12], 5'd0, cfg_car_rbase[car_sel*11+:11]};
+          reg_rdata = {4'd0, cfg_car_rsize[car_index*12+:12], 5'd0, cfg_car_rbase[car_index*11+:11]};
         end
         OUT_CAR_OVF_COUNT: begin
           reg_rdata = {16'd0, ovf_count[car_sel]};
           reg_err   = reg_write;
         end
         OUT_CAR_FDELAY: begin
-          reg_rdata = {{(32 - OUT_FDELAY_W) {1'b0}}, cfg_car_fdelay[car_sel*OUT_FDELAY_W+:OUT_FDELAY_W]};
+          reg_rdata = {{(32 - OUT_FDELAY_W) {1'b0}}, cfg_car_fdelay[car_index*OUT_FDELAY_W+:OUT_FDELAY_W]};
         end
         default: reg_err = 1'b1;
       endcase
@@ -212,27 +211,27 @@ module dbd_out_regs (
           };
         end
         OUT_VNO_IRQ_MASK: reg_rdata = {29'd0, irq_mask[vno_sel]};
-        OUT_VNO_QUOTA: reg_rdata = {25'd0, cfg_vno_quota[vno_sel*DBD_QUOTA_W+:DBD_QUOTA_W]};
+        OUT_VNO_QUOTA: reg_rdata = {25'd0, cfg_vno_quota[vno_index*DBD_QUOTA_W+:DBD_QUOTA_W]};
         OUT_VNO_QUANTUM: begin
-          reg_rdata = {12'd0, cfg_vno_quantum[vno_sel*DBD_QUANTUM_W+:DBD_QUANTUM_W]};
+          reg_rdata = {12'd0, cfg_vno_quantum[vno_index*DBD_QUANTUM_W+:DBD_QUANTUM_W]};
         end
         OUT_VNO_ICAP: reg_rdata = {26'd0, icap_reg[vno_sel]};
-        OUT_RING_BASE: reg_rdata = {ring_base[vno_sel*(DBD_AXI_AW-6)+:(DBD_AXI_AW-6)], 6'd0};
+        OUT_RING_BASE: reg_rdata = {ring_base[vno_index*(DBD_AXI_AW-6)+:(DBD_AXI_AW-6)], 6'd0};
         OUT_RING_CFG: begin
           reg_rdata = {
             16'd0,
-            ring_stride[vno_sel*OUT_STRIDE_W+:OUT_STRIDE_W],
+            ring_stride[vno_index*OUT_STRIDE_W+:OUT_STRIDE_W],
             4'd0,
-            ring_log2[vno_sel*OUT_LOG2_W+:OUT_LOG2_W]
+            ring_log2[vno_index*OUT_LOG2_W+:OUT_LOG2_W]
           };
         end
         OUT_RING_PROD: begin
-          reg_rdata = {16'd0, ring_prod[vno_sel*OUT_IDX_W+:OUT_IDX_W]};
+          reg_rdata = {16'd0, ring_prod[vno_index*OUT_IDX_W+:OUT_IDX_W]};
           reg_err   = reg_write;
         end
-        OUT_RING_CONS: reg_rdata = {16'd0, ring_cons[vno_sel*OUT_IDX_W+:OUT_IDX_W]};
+        OUT_RING_CONS: reg_rdata = {16'd0, ring_cons[vno_index*OUT_IDX_W+:OUT_IDX_W]};
         OUT_VNO_PAGES: begin
-          reg_rdata = {25'd0, sch_vno_pages[vno_sel*DBD_QUOTA_W+:DBD_QUOTA_W]};
+          reg_rdata = {25'd0, sch_vno_pages[vno_index*DBD_QUOTA_W+:DBD_QUOTA_W]};
           reg_err   = reg_write;
         end
         default: reg_err = 1'b1;

@@ -98,12 +98,9 @@ module dbd_sch (
     sch_dstat_clocks,
     sch_dstat_iters
 );
-  // Shared constants, not all of them are used in this module.
-  /* verilator lint_off UNUSEDPARAM */
 
   `include "dbd_defs.vh"
   `include "dbd_sch_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

@@ -48,12 +48,9 @@ module dbd_sch_adm (
     sch_vno_idle,
     sch_vno_pages
 );
-  // Shared constants, not all of them are used in this module.
-  /* verilator lint_off UNUSEDPARAM */
 
   `include "dbd_defs.vh"
   `include "dbd_sch_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -173,10 +170,7 @@ module dbd_sch_adm (
   wire [DBD_DESC_W-1:0] desc_pick_next;
   wire                  desc_any_next;
 
-  // A grant only starts with free_count >= need, so a free page always exists when one is taken.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                  page_any_next;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign {page_any_next, page_pick_next} = lowest_set(
       {{(SCH_SEARCH_N - DBD_NPAGE) {1'b0}}, ~page_used_next}

@@ -63,12 +63,9 @@ module dbd_sch_drr (
     sch_rec_clocks,
     sch_rec_bytes
 );
-  // Shared constants, not all of them are used in this module.
-  /* verilator lint_off UNUSEDPARAM */
 
   `include "dbd_defs.vh"
   `include "dbd_sch_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

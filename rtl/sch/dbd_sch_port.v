@@ -34,12 +34,9 @@ module dbd_sch_port (
     free_pt_gnt,
     pt_rd_page
 );
-  // Shared constants, not all of them are used in this module.
-  /* verilator lint_off UNUSEDPARAM */
 
   `include "dbd_defs.vh"
   `include "dbd_sch_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -117,10 +114,7 @@ module dbd_sch_port (
     end
   end
 
-  // The offset is below 24, so its upper bits are always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [DBD_CW_WORD_W-1:0] grant_offset_full = grant_out ? out_rd_word : grant_word - grant_base;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SCH_PWORD_W-1:0] grant_offset = grant_offset_full[SCH_PWORD_W-1:0];
 
   // PAGE TABLE
