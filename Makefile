@@ -60,10 +60,12 @@ mutants:
 	scripts/mutants.py $(MUTANT_UNITS)
 
 # SYNTHESIS AND TIMING
-# Every unit present, and the whole block once rtl/dbd_top.f exists, at the slow corner.
+# Every unit, then the whole block linked from the unit netlists, at the slow corner.
+# SYNTH_UNITS=top rebuilds only the block from the last unit netlists.
 SYNTH_UNITS ?=
+SYNTH_JOBS ?= 3
 synth:
-	scripts/synth.sh $(SYNTH_UNITS)
+	SYNTH_JOBS=$(SYNTH_JOBS) scripts/synth.sh $(SYNTH_UNITS)
 
 # LAYOUT (outside CI)
 # One unit per run through the OpenROAD flow, in build/pnr/$(UNIT).

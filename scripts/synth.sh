@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Synthesize and time each unit, or the whole block once rtl/dbd_top.f exists: scripts/synth.sh [UNIT ...]
+# Synthesize and time units and the block: scripts/synth.sh [UNIT ... | top]
+# With no argument every unit runs, then the block (top) is built from the unit netlists.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
@@ -15,46 +16,114 @@ export SYNTH_MACRO_LIBS="$sram/lib/RM_IHPSG13_1P_2048x64_c2_bm_bist_slow_1p08V_1
   $sram/lib/RM_IHPSG13_2P_1024x32_c2_bm_bist_slow_1p08V_125C.lib"
 export SYNTH_LEFS="$lef/sg13g2_tech.lef $lef/sg13g2_stdcell.lef $(ls "$sram"/lef/RM_IHPSG13_*.lef | tr '\n' ' ')"
 export SYNTH_PERIOD_NS=12.5
-jobs_max=${SYNTH_JOBS:-4}
+jobs_max=${SYNTH_JOBS:-3}
+all_units=(ddc mf btp det lre hdr trk dmp sch ldpc out)
+# Largest units start first, so the run ends soon after ddc.
+launch_order=(ddc det mf hdr btp trk lre ldpc dmp out sch)
 
-units=("$@")
-if [ ${#units[@]} -eq 0 ]; then
-  for unit in ddc mf btp det lre hdr trk dmp sch ldpc out; do
+units=()
+block=0
+if [ $# -eq 0 ]; then
+  for unit in "${launch_order[@]}"; do
     [ -f "rtl/$unit.f" ] && units+=("$unit")
   done
-  [ -f rtl/dbd_top.f ] && units+=(top)
+  [ -f rtl/dbd_top.f ] && block=1
+else
+  for unit in "$@"; do
+    if [ "$unit" = top ]; then block=1; else units+=("$unit"); fi
+  done
 fi
 
-# One unit: Yosys, buffering in OpenROAD, then OpenSTA. Writes one summary line.
-synth_unit() {
-  local unit=$1 top filelist out cells macros area line
-  if [ "$unit" = top ]; then
-    top=dbd_top filelist=rtl/dbd_top.f
-  else
-    top=dbd_$unit filelist=rtl/$unit.f
+# Run one step, log its time, and fail the run on a non-zero exit.
+step() {
+  local out=$1 name=$2 start=$SECONDS rc
+  shift 2
+  "$@"
+  rc=$?
+  echo "$name $((SECONDS - start)) s exit $rc" >>"$out/times.txt"
+  return $rc
+}
+
+# Buffering in OpenROAD, then OpenSTA, after the netlist of a unit or of the block is written.
+# Writes the summary line of the run, or a FAIL line naming the missing step or report.
+repair_and_time() {
+  local name=$1 out=$2 line hold area report
+  if ! step "$out" buffer openroad -no_init -exit syn/buffer.tcl >"$out/buffer.log" 2>&1; then
+    echo "FAIL $name: buffering, see $out/buffer.log" >"$out/summary.txt"
+    return
   fi
-  out=build/synth/$unit
+  if ! step "$out" sta sta -no_init -exit syn/sta.tcl >"$out/sta.log" 2>&1; then
+    echo "FAIL $name: timing, see $out/sta.log" >"$out/summary.txt"
+    return
+  fi
+  for report in area.txt setup.rpt hold.rpt tns.rpt; do
+    if [ ! -s "$out/$report" ]; then
+      echo "FAIL $name: no $report, see $out/sta.log" >"$out/summary.txt"
+      return
+    fi
+  done
+  area=$(grep '^AREA ' "$out/area.txt")
+  line=$(grep '^SETUP ' "$out/sta.log")
+  hold=$(grep '^HOLD ' "$out/sta.log")
+  if [ -z "$area" ] || [ -z "$line" ] || [ -z "$hold" ]; then
+    echo "FAIL $name: no area, setup or hold summary, see $out/sta.log" >"$out/summary.txt"
+    return
+  fi
+  echo "$name ${area#AREA } ${line#SETUP } ${hold#HOLD }" >"$out/summary.txt"
+}
+
+# UNITS
+synth_unit() {
+  local unit=$1 out=build/synth/$1
   rm -rf "$out"
   mkdir -p "$out"
-  export SYNTH_TOP=$top SYNTH_FILELIST=$filelist SYNTH_OUT=$out DESIGN_NAME=$top
-
-  if ! yosys -q -l "$out/yosys.log" -c syn/synth.tcl >/dev/null 2>&1; then
+  export SYNTH_TOP=dbd_$unit SYNTH_FILELIST=rtl/$unit.f SYNTH_OUT=$out DESIGN_NAME=dbd_$unit
+  export SYNTH_NETLISTS=$out/netlist.v
+  if ! step "$out" yosys yosys -q -l "$out/yosys.log" -c syn/synth.tcl >/dev/null 2>&1; then
     echo "FAIL $unit: synthesis, see $out/yosys.log" >"$out/summary.txt"
     return
   fi
-  if ! openroad -no_init -exit syn/buffer.tcl >"$out/buffer.log" 2>&1; then
-    echo "FAIL $unit: buffering, see $out/buffer.log" >"$out/summary.txt"
+  repair_and_time "$unit" "$out"
+}
+
+# BLOCK
+# The top level logic is synthesized with the units as black boxes and linked to the buffered
+# unit netlists. Repair and timing then run on the whole block, so paths between units are
+# timed through the top level wiring instead of against the port budgets.
+synth_block() {
+  local out=build/synth/top unit stubs="" netlists="" instances="" lists=() instance
+  rm -rf "$out"
+  mkdir -p "$out"
+  for unit in "${all_units[@]}"; do
+    if [ ! -s "build/synth/$unit/netlist_buffered.v" ] || [ ! -s "build/synth/$unit/ports.v" ]; then
+      echo "FAIL top: no buffered netlist of $unit, run the unit first" >"$out/summary.txt"
+      return
+    fi
+    instance=$(awk -v module="dbd_$unit" '$1 == module && $2 ~ /^u_/ {print $2}' rtl/dbd_top.v)
+    if [ -z "$instance" ]; then
+      echo "FAIL top: no instance of dbd_$unit in rtl/dbd_top.v" >"$out/summary.txt"
+      return
+    fi
+    stubs+=" build/synth/$unit/ports.v"
+    netlists+=" build/synth/$unit/netlist_buffered.v"
+    instances+=" $instance"
+    lists+=("rtl/$unit.f")
+  done
+
+  # The top level files are those of the block list that no unit list holds.
+  cat "${lists[@]}" | grep -vxF -f - rtl/dbd_top.f >"$out/top.f"
+  export SYNTH_TOP=dbd_top SYNTH_FILELIST=$out/top.f SYNTH_OUT=$out DESIGN_NAME=dbd_top
+  export SYNTH_BLACKBOXES=$stubs
+  if ! step "$out" yosys yosys -q -l "$out/yosys.log" -c syn/synth.tcl >/dev/null 2>&1; then
+    echo "FAIL top: synthesis, see $out/yosys.log" >"$out/summary.txt"
     return
   fi
-  line=$(sta -no_init -exit syn/sta.tcl 2>&1 | tee "$out/sta.log" | grep '^SUMMARY')
-  if [ -z "$line" ]; then
-    echo "FAIL $unit: timing, see $out/sta.log" >"$out/summary.txt"
-    return
-  fi
-  cells=$(awk '$3 == "cells" {print $1; exit}' "$out/cells.txt")
-  macros=$(awk '$2 == "-" && $3 ~ /^RM_IHPSG13_/ {n += $1} END {print n + 0}' "$out/cells.txt")
-  area=$(awk '/Chip area/ {print int($NF); exit}' "$out/cells.txt")
-  echo "$unit cells $cells macros $macros stdcell_area $area ${line#SUMMARY }" >"$out/summary.txt"
+  unset SYNTH_BLACKBOXES
+
+  export SYNTH_NETLISTS="$netlists $out/netlist.v" SYNTH_UNIT_INSTANCES=$instances
+  repair_and_time top "$out"
+  [ -s "$out/units.txt" ] || echo "FAIL top: no timing per unit, see $out/sta.log" >>"$out/summary.txt"
+  grep -q '^FAIL' "$out/summary.txt" || cat "$out/units.txt" >>"$out/summary.txt"
 }
 
 mkdir -p build/synth
@@ -65,14 +134,16 @@ for unit in "${units[@]}"; do
   synth_unit "$unit" &
 done
 wait
+[ $block = 1 ] && synth_block
+[ $block = 1 ] && units+=(top)
 
 # SUMMARY
 status=0
 summary=build/synth/summary.txt
 : >"$summary"
 for unit in "${units[@]}"; do
-  line=$(cat "build/synth/$unit/summary.txt" 2>/dev/null || echo "FAIL $unit: no result")
-  echo "$line" | tee -a "$summary"
-  case $line in FAIL* | *"slack -"*) status=1 ;; esac
+  lines=$(cat "build/synth/$unit/summary.txt" 2>/dev/null || echo "FAIL $unit: no result")
+  echo "$lines" | tee -a "$summary"
+  case $lines in *FAIL* | *"slack -"*) status=1 ;; esac
 done
 exit $status

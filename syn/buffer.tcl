@@ -1,5 +1,5 @@
-# Electrical repair of a synthesized unit before timing: buffer high fanout nets and fix slew
-# and capacitance, as the layout flow does after placement. No wires are estimated.
+# Electrical repair of a synthesized unit or of the block before timing: buffer high fanout nets
+# and fix slew and capacitance, as the layout flow does after placement. No wires are estimated.
 set out $::env(SYNTH_OUT)
 
 foreach lef $::env(SYNTH_LEFS) {
@@ -10,7 +10,9 @@ read_liberty $::env(SYNTH_CELL_LIB)
 foreach lib $::env(SYNTH_MACRO_LIBS) {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
+foreach netlist $::env(SYNTH_NETLISTS) {
+  read_verilog $netlist
+}
 link_design $::env(SYNTH_TOP)
 read_sdc syn/constraint.sdc
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
@@ -20,4 +22,27 @@ set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 buffer_ports
 repair_design
 write_verilog $out/netlist_buffered.v
+
+# AREA
+# Cell outlines come from the LEF SIZE lines, so SRAM macros are counted at their full size.
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  incr cells
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set file [open $out/area.txt w]
+puts $file [format "AREA cells %d macros %d stdcell_area_um2 %.0f macro_area_um2 %.0f" \
+  $cells $macros $cell_area $macro_area]
+close $file
 exit

@@ -1,4 +1,3 @@
-# Unit synthesis to SG13G2 cells at the slow corner, SRAM macros as black boxes.
 yosys -import
 
 set top $::env(SYNTH_TOP)
@@ -8,6 +7,13 @@ set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
 foreach lib [concat [list $cell_lib] $::env(SYNTH_MACRO_LIBS)] {
   read_liberty -lib $lib
+}
+
+# The block is built from the unit netlists, so its units are black boxes here.
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach stub $::env(SYNTH_BLACKBOXES) {
+    read_verilog -lib $stub
+  }
 }
 read_slang -DSYNTHESIS -DDBD_SRAM_MACROS --ignore-assertions -Irtl/include \
   -f $::env(SYNTH_FILELIST) --top $top
@@ -38,10 +44,16 @@ abc -script syn/abc.script -constr $constr \
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 setundef -zero
-splitnets -ports
+# Port buses stay whole, so the top level links to the unit netlists as it instantiates them.
+splitnets
 insbuf -buf sg13g2_buf_1 A X
 autoname
 opt_clean -purge
 
 tee -o $out/cells.txt stat -liberty $cell_lib
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+
+# Port declarations only, read as a black box when the block is built
+blackbox $top
+select =$top
+write_verilog -noattr -blackboxes -selected $out/ports.v
