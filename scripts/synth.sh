@@ -44,29 +44,32 @@ step() {
   return $rc
 }
 
-# Buffering in OpenROAD, then OpenSTA, after the netlist of a unit or of the block is written.
+# Buffering in OpenROAD, then OpenSTA, after the netlist of a unit is written. The block is
+# timed inside its buffering run (syn/buffer.tcl sources syn/timing.tcl), so it has no sta step.
 # Writes the summary line of the run, or a FAIL line naming the missing step or report.
 repair_and_time() {
-  local name=$1 out=$2 line hold area report
+  local name=$1 out=$2 log=$2/sta.log line hold area report
   if ! step "$out" buffer openroad -no_init -exit syn/buffer.tcl >"$out/buffer.log" 2>&1; then
     echo "FAIL $name: buffering, see $out/buffer.log" >"$out/summary.txt"
     return
   fi
-  if ! step "$out" sta sta -no_init -exit syn/sta.tcl >"$out/sta.log" 2>&1; then
+  if [ "$name" = top ]; then
+    log=$out/buffer.log
+  elif ! step "$out" sta sta -no_init -exit syn/sta.tcl >"$out/sta.log" 2>&1; then
     echo "FAIL $name: timing, see $out/sta.log" >"$out/summary.txt"
     return
   fi
   for report in area.txt setup.rpt hold.rpt tns.rpt; do
     if [ ! -s "$out/$report" ]; then
-      echo "FAIL $name: no $report, see $out/sta.log" >"$out/summary.txt"
+      echo "FAIL $name: no $report, see $log" >"$out/summary.txt"
       return
     fi
   done
   area=$(grep '^AREA ' "$out/area.txt")
-  line=$(grep '^SETUP ' "$out/sta.log")
-  hold=$(grep '^HOLD ' "$out/sta.log")
+  line=$(grep '^SETUP ' "$log")
+  hold=$(grep '^HOLD ' "$log")
   if [ -z "$area" ] || [ -z "$line" ] || [ -z "$hold" ]; then
-    echo "FAIL $name: no area, setup or hold summary, see $out/sta.log" >"$out/summary.txt"
+    echo "FAIL $name: no area, setup or hold summary, see $log" >"$out/summary.txt"
     return
   fi
   echo "$name ${area#AREA } ${line#SETUP } ${hold#HOLD }" >"$out/summary.txt"
@@ -122,11 +125,16 @@ synth_block() {
 
   export SYNTH_NETLISTS="$netlists $out/netlist.v" SYNTH_UNIT_INSTANCES=$instances
   repair_and_time top "$out"
-  [ -s "$out/units.txt" ] || echo "FAIL top: no timing per unit, see $out/sta.log" >>"$out/summary.txt"
-  grep -q '^FAIL' "$out/summary.txt" || cat "$out/units.txt" >>"$out/summary.txt"
+  grep -q '^FAIL' "$out/summary.txt" && return
+  if [ ! -s "$out/units.txt" ] || [ ! -f "$out/failing.txt" ]; then
+    echo "FAIL top: no timing per unit or no failing path list, see $out/buffer.log" >"$out/summary.txt"
+    return
+  fi
+  cat "$out/units.txt" >>"$out/summary.txt"
 }
 
 mkdir -p build/synth
+rm -f build/synth/times.txt
 for unit in "${units[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n
@@ -134,8 +142,12 @@ for unit in "${units[@]}"; do
   synth_unit "$unit" &
 done
 wait
-[ $block = 1 ] && synth_block
-[ $block = 1 ] && units+=(top)
+# The block summary also lists the unit runs it was built from.
+if [ $block = 1 ]; then
+  [ ${#units[@]} -eq 0 ] && units=("${all_units[@]}")
+  synth_block
+  units+=(top)
+fi
 
 # SUMMARY
 status=0
@@ -145,5 +157,12 @@ for unit in "${units[@]}"; do
   lines=$(cat "build/synth/$unit/summary.txt" 2>/dev/null || echo "FAIL $unit: no result")
   echo "$lines" | tee -a "$summary"
   case $lines in *FAIL* | *"slack -"*) status=1 ;; esac
+done
+# Worst failing setup paths of the block, one per endpoint: slack, start and end
+if [ $block = 1 ] && [ -s build/synth/top/failing.txt ]; then
+  sed 's/^/top failing /' build/synth/top/failing.txt | tee -a "$summary"
+fi
+for unit in "${units[@]}"; do
+  echo "$unit $(tr '\n' ' ' <"build/synth/$unit/times.txt" 2>/dev/null)" >>build/synth/times.txt
 done
 exit $status

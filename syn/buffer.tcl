@@ -1,6 +1,7 @@
 # Electrical repair of a synthesized unit or of the block before timing: buffer high fanout nets
 # and fix slew and capacitance, as the layout flow does after placement. No wires are estimated.
 set out $::env(SYNTH_OUT)
+set start [clock seconds]
 
 foreach lef $::env(SYNTH_LEFS) {
   read_lef $lef
@@ -14,6 +15,7 @@ foreach netlist $::env(SYNTH_NETLISTS) {
   read_verilog $netlist
 }
 link_design $::env(SYNTH_TOP)
+puts "TIME read [expr {[clock seconds] - $start}] s"
 read_sdc syn/constraint.sdc
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
@@ -21,7 +23,7 @@ set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 # unit input with hundreds of loads is buffered like any other net.
 buffer_ports
 repair_design
-write_verilog $out/netlist_buffered.v
+puts "TIME repair [expr {[clock seconds] - $start}] s"
 
 # AREA
 # Cell outlines come from the LEF SIZE lines, so SRAM macros are counted at their full size.
@@ -45,4 +47,12 @@ set file [open $out/area.txt w]
 puts $file [format "AREA cells %d macros %d stdcell_area_um2 %.0f macro_area_um2 %.0f" \
   $cells $macros $cell_area $macro_area]
 close $file
+
+# The block is timed here, before its netlist is written, because writing and reading back
+# two million cells takes longer than the timing itself.
+if {[info exists ::env(SYNTH_UNIT_INSTANCES)]} {
+  source syn/timing.tcl
+}
+write_verilog $out/netlist_buffered.v
+puts "TIME write [expr {[clock seconds] - $start}] s"
 exit
