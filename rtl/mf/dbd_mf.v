@@ -116,18 +116,30 @@ module dbd_mf (
     end
   endgenerate
 
-  // A step outside 1.0 to 2.0 is used as the nearer limit, so need stays 1 or 2.
-  wire [MF_STEP_W-1:0] step_raw = car_step[car_phase];
-  reg  [MF_STEP_W-1:0] step;
-  always @(*) begin
-    if (step_raw < STEP_MIN) begin
-      step = STEP_MIN;
-    end else if (step_raw > STEP_MAX) begin
-      step = STEP_MAX;
+  // A step outside 1.0 to 2.0 is used as the nearer limit, so need stays 1 or 2. The limited
+  // step is registered per carrier to keep the compares off the phase path; the field changes
+  // only while its carrier is disabled, so the clock of delay is never seen.
+  reg [MF_STEP_W-1:0] step_limited[0:DBD_NCAR-1];
+  integer l;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < DBD_NCAR; l = l + 1) begin
+        step_limited[l] <= STEP_MIN;
+      end
     end else begin
-      step = step_raw;
+      for (l = 0; l < DBD_NCAR; l = l + 1) begin
+        if (car_step[l] < STEP_MIN) begin
+          step_limited[l] <= STEP_MIN;
+        end else if (car_step[l] > STEP_MAX) begin
+          step_limited[l] <= STEP_MAX;
+        end else begin
+          step_limited[l] <= car_step[l];
+        end
+      end
     end
   end
+
+  wire [MF_STEP_W-1:0] step = step_limited[car_phase];
 
   // FARROW PHASE
   // Output k of a carrier sits at T(k) = k step (Q2.30, mod 4). Even and odd outputs keep
