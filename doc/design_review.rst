@@ -205,3 +205,23 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - The interface note lists every such pair with its outcome.
      - 24 directed unit tests ``unit meet_out``, ``meet_sch``, ``meet_btp`` and ``meet_det``, one per pair
+   * - DR-39
+     - VNO 3 has two records in flight, the first gets SLVERR and halts the ring, RESTART is written, and then the second record also gets SLVERR. The later error cleared the pending restart, so the ring stayed halted with nothing in flight until software wrote RESTART again (run confirmed, ``VNO_STATUS`` = 0x306).
+     - serious
+     - A pending restart is kept through later error responses of the halted ring.
+     - ``unit meet_out restart_before_late_error``; checker property ``a_restart_clears``
+   * - DR-40
+     - RESTART written in the clock of the error response that halts the ring reached the tracker one clock later, when the ring was already halted, and restarted it although the ring was not halted when the write took effect (run confirmed).
+     - minor
+     - RESTART is taken only if the ring was halted in the clock of the write.
+     - ``unit meet_out restart_at_halting_error``; checker property ``a_clear_asked``
+   * - DR-41
+     - VNO 5 holds one page with quota 2, and a write lowers the quota to 1 in the decision clock of a second request. The grant used the old quota, so the VNO held two pages against a quota of one (run confirmed, ``a_quota`` fired).
+     - serious
+     - The grant is checked again in its first allocation clock against the quota at the port. A grant that no longer fits takes no page and is refused as 'quota'.
+     - ``unit meet_sch quota_at_admission``; checker properties ``a_quota`` and ``a_quota_take``
+   * - DR-42
+     - Whole-block timing at the slow corner found 128 failing endpoints in mf, 0.65 ns short, from the calendar's carrier copy through the step select, the step range compares and the phase add into the Farrow phase words.
+     - serious
+     - The limited step is registered per carrier, so the range compares leave the path. The step field changes only while its carrier is disabled.
+     - ``make synth``; every ``unit mf`` seed, bit-exact to the model
