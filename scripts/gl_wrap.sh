@@ -9,12 +9,21 @@ if [ ! -s "$netlist" ]; then
 fi
 mkdir -p "$out"
 
-# Yosys splits every port into escaped single bits, so the wrapper joins them back into
-# vectors and the testbenches connect to it by name as they do to the RTL.
+# A netlist with ports split into escaped single bits gets them joined back into vectors, so the
+# testbenches connect to it by name as they do to the RTL. Whole vector ports pass straight through.
 awk -v top="$top" -v wrapper="$out/wrapper.v" '
   !renamed && $1 == "module" && index($2, top "(") == 1 {
     sub("module " top "\\(", "module " top "_netlist(")
     renamed = 1
+  }
+  ($1 == "input" || $1 == "output") && $2 ~ /^\[[0-9]+:0\]$/ {
+    name = $3
+    sub(/;$/, "", name)
+    split(substr($2, 2), range, ":")
+    order[++ports] = name
+    dir[name] = $1
+    width[name] = range[1] + 1
+    whole[name] = 1
   }
   ($1 == "input" || $1 == "output") && $NF == ";" || ($1 == "input" || $1 == "output") && $2 ~ /;$/ {
     name = $2
@@ -53,6 +62,11 @@ awk -v top="$top" -v wrapper="$out/wrapper.v" '
     first = 1
     for (p = 1; p <= ports; p++) {
       n = order[p]
+      if (width[n] == 0 || (n in whole)) {
+        printf "%s      .%s(%s)", first ? "" : ",\n", n, n > wrapper
+        first = 0
+        continue
+      }
       if (width[n] == 0) {
         printf "%s      .%s(%s)", first ? "" : ",\n", n, n > wrapper
         first = 0
