@@ -78,7 +78,7 @@ pnr:
 # The synthesized netlist through reset from unknown state in Icarus, and one top-level test.
 # GL_UNIT=<unit> runs both with that unit's netlist inside the RTL top.
 GL_UNIT ?= top
-GL_NETLIST ?= build/synth/$(GL_UNIT)/netlist.v
+GL_NETLIST ?= build/synth/$(GL_UNIT)/netlist_buffered.v
 gl_reset:
 	scripts/gl_reset.sh $(GL_NETLIST) $(GL_UNIT)
 

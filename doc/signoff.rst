@@ -2,7 +2,7 @@ Gate-level checks
 =================
 
 A release needs two checks on the synthesized netlist: the block must leave reset with every control output known when it starts from unknown state in Icarus, and it must pass one top-level test.
-Both run on the netlist that ``make synth`` writes (``build/synth/<unit>/netlist.v``), with the SRAM macros as instances of our own models in ``dv/models``.
+Both run on the netlist that ``make synth`` writes after electrical repair (``build/synth/<unit>/netlist_buffered.v``, which for ``top`` holds the whole block), with the SRAM macros as instances of our own models in ``dv/models``.
 They run outside CI, because the whole block takes far longer than the CI budget.
 
 Yosys splits every port of the netlist into single bits.
@@ -25,7 +25,7 @@ Targets
      - Verilator, the behavioural cells of ``dv/gl/sg13g2_cells.v`` and the SRAM models
      - ``dv/top/tb_top.sv`` running ``one_carrier_qpsk``
 
-``GL_NETLIST`` sets the netlist (default ``build/synth/top/netlist.v``).
+``GL_NETLIST`` sets the netlist (default ``build/synth/top/netlist_buffered.v``).
 ``GL_UNIT`` selects what it holds. With ``top`` (the default) the whole block is the netlist. With a unit name (``GL_UNIT=out``) that unit's netlist from ``make synth`` takes the place of its RTL inside the RTL top, which lets us run both flows on a netlist that fits the machine.
 A missing netlist, a build error, a crash or a missing PASS line fails the target.
 Both scripts limit their memory to 16 GB (``GL_MEM_GB``), so a netlist that is too large fails its build instead of starving other jobs.
