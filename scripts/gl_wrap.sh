@@ -12,8 +12,8 @@ mkdir -p "$out"
 # A netlist with ports split into escaped single bits gets them joined back into vectors, so the
 # testbenches connect to it by name as they do to the RTL. Whole vector ports pass straight through.
 awk -v top="$top" -v wrapper="$out/wrapper.v" '
-  !renamed && $1 == "module" && index($2, top "(") == 1 {
-    sub("module " top "\\(", "module " top "_netlist(")
+  !renamed && $0 ~ ("^module " top " ?\\(") {
+    sub("module " top " ?\\(", "module " top "_netlist (")
     renamed = 1
   }
   ($1 == "input" || $1 == "output") && $2 ~ /^\[[0-9]+:0\]$/ {
