@@ -73,6 +73,7 @@ module dbd_det_ctx (
   integer                    cs;
   integer                    cd;
   integer                    cb;
+  integer                    ci;
 
   // CONTEXTS
   reg     [    DET_PH_W-1:0] phase     [0:DBD_NCAR-1];
@@ -256,8 +257,34 @@ module dbd_det_ctx (
   wire [DBD_CAR_W-1:0] do_car = run_active ? run_car : sched_pick;
   wire do_compute = !run_active && (pick_compute != {DBD_NCAR{1'b0}});
   wire do_send = !run_active && (pick_send != {DBD_NCAR{1'b0}});
-  wire [DET_BB_SYMS_W-1:0] do_sym = sym[do_car][DET_BB_SYMS_W-1:0];
-  wire do_collect = phase[do_car] == DET_PH_COLLECT;
+
+  // ISSUE SELECTS
+  // The issuing carrier's fields are taken by the one-hot issue_hot, so the encoded do_car
+  // never drives the wide context muxes after the round-robin pick.
+  reg [DET_SYM_W-1:0] do_sym_full;
+  reg [DET_POS_W-1:0] do_pos;
+  reg [ DBD_L0_W-1:0] do_send_index;
+  reg [DBD_END_W-1:0] do_end;
+  reg                 do_collect;
+
+  always @(*) begin
+    do_sym_full   = {DET_SYM_W{1'b0}};
+    do_pos        = {DET_POS_W{1'b0}};
+    do_send_index = {DBD_L0_W{1'b0}};
+    do_end        = {DBD_END_W{1'b0}};
+    do_collect    = 1'b0;
+    for (ci = 0; ci < DBD_NCAR; ci = ci + 1) begin
+      if (issue_hot[ci]) begin
+        do_sym_full   = do_sym_full | sym[ci];
+        do_pos        = do_pos | pos[ci];
+        do_send_index = do_send_index | send[ci];
+        do_end        = do_end | end_code[ci];
+        do_collect    = do_collect | (phase[ci] == DET_PH_COLLECT);
+      end
+    end
+  end
+
+  wire [DET_BB_SYMS_W-1:0] do_sym = do_sym_full[DET_BB_SYMS_W-1:0];
   wire [DBD_L0_W-1:0] run_l0 = l0_of[run_car];
   wire [DET_UW_BITS-1:0] run_uw = uw_of[uwsel_of[run_car]];
   wire run_last = run_k == run_l0 - 1'b1;
@@ -301,7 +328,7 @@ module dbd_det_ctx (
       iss_car   <= do_car;
       iss_loop  <= !run_active && compute_loop;
       iss_slot  <= do_sym[2:0];
-      iss_mu    <= pos[do_car][DET_FRAC_W-1:DET_FRAC_W-DET_MU_W];
+      iss_mu    <= do_pos[DET_FRAC_W-1:DET_FRAC_W-DET_MU_W];
       iss_tag   <= 2'd0;
       if (run_active) begin
         iss_op   <= DET_OP_SEND;
@@ -318,12 +345,12 @@ module dbd_det_ctx (
         iss_op   <= DET_OP_SEND;
         iss_kind <= DBD_KIND_HDR;
         iss_last <= send_last;
-        iss_addr <= {do_car, send[do_car]};
+        iss_addr <= {do_car, do_send_index};
       end else begin
         iss_op   <= DET_OP_END;
         iss_kind <= DBD_KIND_END;
         iss_last <= 1'b1;
-        iss_tag  <= end_code[do_car];
+        iss_tag  <= do_end;
       end
     end
   end

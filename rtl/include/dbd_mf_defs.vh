@@ -10,13 +10,14 @@ localparam MF_CAL_DEPTH   = 64;
 localparam MF_CAL_AW      = 6;
 localparam MF_CAL_W       = 4;     // {en, carrier}
 localparam MF_CAL_EN_BIT  = 3;
-localparam MF_SLOT_COPIES = 6;     // registered carrier copies, one per state bank
+localparam MF_SLOT_COPIES = 7;     // registered carrier copies, one per state bank
 localparam MF_COPY_CTRL   = 0;     // due, pops, phase and state update
 localparam MF_COPY_HEAD0  = 1;
 localparam MF_COPY_HEAD1  = 2;
 localparam MF_COPY_HIST_I = 3;
 localparam MF_COPY_HIST_Q = 4;
 localparam MF_COPY_PHASE  = 5;     // mu, step and roll-off
+localparam MF_COPY_WORD   = 6;     // Farrow phase words
 
 // FARROW
 localparam MF_STEP_W      = 32;    // Q2.30

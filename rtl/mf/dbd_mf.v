@@ -50,6 +50,7 @@ module dbd_mf (
   wire [               DBD_CAR_W-1:0] car_hist_i = slot_copy[MF_COPY_HIST_I*DBD_CAR_W+:DBD_CAR_W];
   wire [               DBD_CAR_W-1:0] car_hist_q = slot_copy[MF_COPY_HIST_Q*DBD_CAR_W+:DBD_CAR_W];
   wire [               DBD_CAR_W-1:0] car_phase = slot_copy[MF_COPY_PHASE*DBD_CAR_W+:DBD_CAR_W];
+  wire [               DBD_CAR_W-1:0] car_word = slot_copy[MF_COPY_WORD*DBD_CAR_W+:DBD_CAR_W];
 
   dbd_mf_calendar u_calendar (
       .clk         (clk),
@@ -156,8 +157,8 @@ module dbd_mf (
   reg high_carry;
   reg [HALF_W-1:0] high_step;
 
-  wire [DBD_CAR_W:0] phase_index = {car_phase, phase_odd[car_phase]};
-  wire [DBD_CAR_W:0] other_index = {car_phase, !phase_odd[car_phase]};
+  wire [DBD_CAR_W:0] phase_index = {car_word, phase_odd[car_word]};
+  wire [DBD_CAR_W:0] other_index = {car_word, !phase_odd[car_word]};
   wire [MF_STEP_W-1:0] phase_now = phase_word[phase_index];
   wire [MF_STEP_W-1:0] step_twice = {step[MF_STEP_W-2:0], 1'b0};
   wire [HALF_W:0] low_sum = {1'b0, phase_now[HALF_W-1:0]} + {1'b0, step_twice[HALF_W-1:0]};
@@ -168,7 +169,7 @@ module dbd_mf (
   // integer part of T(k+1), which with that of T(k) gives the need of the next output
   reg [1:0] next_int;
   always @(*) begin
-    if (phase_fresh[car_phase]) begin
+    if (phase_fresh[car_word]) begin
       next_int = step[MF_STEP_W-1-:2];
     end else if (other_in_flight) begin
       next_int = high_sum[HALF_W-1-:2];

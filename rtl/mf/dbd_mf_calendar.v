@@ -10,7 +10,7 @@ module dbd_mf_calendar (
     output reg  [31:0] mf_cfg_rdata,
     output reg         mf_cfg_err,
     output reg         slot_en,
-    output reg  [17:0] slot_car
+    output reg  [20:0] slot_car
 );
 
   `include "dbd_defs.vh"
@@ -30,10 +30,7 @@ module dbd_mf_calendar (
 
   // SLOT REGISTERS
   // The entry is registered and governs the following clock. The carrier is held in
-  // several copies because each copy selects a wide bank of per-carrier state, and the
-  // keep attribute stops synthesis from merging them.
-  integer copy;
-
+  // several copies because each copy selects a wide bank of per-carrier state.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_en <= 1'b0;
@@ -42,16 +39,21 @@ module dbd_mf_calendar (
     end
   end
 
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_car <= {(MF_SLOT_COPIES * DBD_CAR_W) {1'b0}};
-    end else begin
-      for (copy = 0; copy < MF_SLOT_COPIES; copy = copy + 1) begin
-        slot_car[copy*DBD_CAR_W+:DBD_CAR_W] <= entry[slot_q][DBD_CAR_W-1:0];
+  // Each copy has its own always block with keep, because Yosys merges copies written from
+  // one block even under keep.
+  genvar copy;
+  generate
+    for (copy = 0; copy < MF_SLOT_COPIES; copy = copy + 1) begin : g_copy
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_car[copy*DBD_CAR_W+:DBD_CAR_W] <= {DBD_CAR_W{1'b0}};
+        end else begin
+          slot_car[copy*DBD_CAR_W+:DBD_CAR_W] <= entry[slot_q][DBD_CAR_W-1:0];
+        end
       end
     end
-  end
+  endgenerate
 
   // CONFIGURATION ACCESS
   // The request stays valid in the clock of the answer, so that clock must not start a second access.
