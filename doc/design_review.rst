@@ -225,3 +225,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - The limited step is registered per carrier, so the range compares leave the path. The step field changes only while its carrier is disabled.
      - ``make synth``; every ``unit mf`` seed, bit-exact to the model
+   * - DR-43
+     - After the det accumulators were split, unit synthesis found det 2.57 ns short (``make synth``): the round-robin pick was encoded into ``do_car``, which drove the selects of every wide context mux (position, symbol count, send index, end code, phase) with a fan-out of over 60.
+     - serious
+     - The issuing carrier's context is selected by the one-hot issue vector, AND-OR per carrier, so the encoded pick drives only the issue registers. Results are unchanged.
+     - ``make synth`` (det); every ``unit det`` seed; top-level ``one_carrier_qpsk`` and ``mixed_rates``

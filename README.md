@@ -75,9 +75,9 @@ Every figure names the target that produced it. The six CI targets were run by `
 |---|---|---|
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
-| Tests | `make test` | TESTS_LINE |
-| Line and branch coverage of the RTL | `make coverage` | COV_LINE |
-| Formal | `make formal` | FORMAL_LINE |
+| Tests | `make test` | 129 entries of `dv/tests.txt` (unit, back-end, `meet_*`, 26 top-level and 3 model tests); 127 passed on the clean-clone run, and the two `meet_det` benches that failed there to build (a port missing from the bench) pass after the fix; about 34 minutes on the loaded machine |
+| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit, and `cp_dr16_window_ahead_of_marker` is a listed hole (`dv/cover_holes.txt`) |
+| Formal | `make formal` | 10 SymbiYosys tasks pass in 1,133 s on 2 jobs (648 s on a quieter machine): the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
 | Mutants | `make mutants` | MUT_LINE |
 | Gate level, reset from X (hdr netlist in the RTL top) | `make gl_reset GL_UNIT=hdr` | pass, control outputs known in reset and 64 clocks after |
 | Gate level, `one_carrier_qpsk` (out netlist in the RTL top) | `make gl_test GL_UNIT=out` | pass, 325 checks (run on the out netlist before the latest out changes) |
@@ -100,7 +100,24 @@ Other measured figures:
 | lre estimate at L0 = 96, and replay wait under a full symbol stream | `make test` (`unit lre full_stream`) | 580 clocks (budget 600); replay wait at most 193 clocks, queue peak 193 of 256 |
 | Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset | `make test` (`top random_north_sea`, `top random_monsoon`) | 150 of 201 and 146 of 199 bursts give bit-exact records, every other burst ends in an allowed drop; longest decoder wait 1,909 and 333 clocks |
 
-SYNTH_SECTION
+Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative. The block run was made on the RTL before the latest back-end, det and mf changes. Units marked with a second figure were synthesized again on the RTL of this release.
+
+| Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in block (ns) | Hold (ns) |
+|---|---|---|---|---|---|---|---|
+| ddc | 654,959 | 0 | 7.92 | 0 | +4.03 | +4.26 | +0.24 |
+| mf | 296,034 | 0 | 3.52 | 0 | -0.65, MF_NEW | -0.65 | +0.24 |
+| btp | 17,140 | 1 | 0.27 | 0.49 | +2.14 | +2.65 | -0.78 |
+| det | 398,245 | 3 | 4.86 | 1.25 | +0.45, DET_NEW | +0.45 | -0.81 |
+| lre | 187,794 | 2 | 2.28 | 0.19 | +1.55 | +1.55 | -0.73 |
+| hdr | 22,203 | 1 | 0.39 | 0.10 | +2.27 | +6.20 | -0.76 |
+| trk | 187,888 | 2 | 2.38 | 0.53 | +0.45 | +0.45 | -0.65 |
+| dmp | 147,975 | 0 | 1.63 | 0 | +3.38 | +3.41 | +0.24 |
+| sch | 84,735 | 12 | 1.34 | 3.53 | -0.77, +0.03 | +1.50 | -0.79 |
+| ldpc | 155,117 | 74 | 2.33 | 5.39 | +0.61, +0.51 | +0.61 | -0.76 |
+| out | 115,729 | 7 | 1.67 | 0.67 | +1.97, +1.56 | +1.97 | -0.76 |
+| block | 2,267,972 | 102 | 28.59 | 12.15 | | -0.65 | -0.81 |
+
+In the block run the only failing endpoints (128) were inside mf, from the calendar's carrier copy to the Farrow phase words, and the worst path between two units had +2.53 ns (the sch LLR buffer macro into the ldpc load register). The sch read-data path that failed its unit port budget by 0.77 ns is now registered in sch. The mf and det figures after the second comma are after their fixes (DR-42, DR-43).
 
 Two units have been taken through layout with `make pnr UNIT=x` (the stock OpenROAD flow, slow and fast corners, from `syn/config.mk` and `syn/constraint.sdc`), both on earlier revisions:
 
