@@ -75,10 +75,10 @@ Every figure names the target that produced it. The six CI targets were run by `
 |---|---|---|
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
-| Tests | `make test` | 129 entries of `dv/tests.txt` (unit, back-end, `meet_*`, 26 top-level and 3 model tests); 127 passed on the clean-clone run, and the two `meet_det` benches that failed there to build (a port missing from the bench) pass after the fix; about 34 minutes on the loaded machine |
+| Tests | `make test` | 129 entries of `dv/tests.txt` (unit, back-end, `meet_*`, 26 top-level and 3 model tests); 127 passed on a clean-clone run of the revision before the last det and mf timing fixes, and the two `meet_det` benches that failed there to build (a port missing from the bench) pass after their fix; after the timing fixes every det and mf unit seed and the top-level `one_carrier_qpsk` and `mixed_rates` were run again and pass |
 | Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit, and `cp_dr16_window_ahead_of_marker` is a listed hole (`dv/cover_holes.txt`) |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 1,133 s on 2 jobs (648 s on a quieter machine): the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
-| Mutants | `make mutants` | MUT_LINE |
+| Mutants | `make mutants` | 30 deliberate faults run on this revision: 23 killed (M32 now by the det stage-order checks), M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived; M12's proof script failed to read the correlator after det moved its products onto the shared multiplier, was fixed, and its row is a known issue until the proof is seen to finish |
 | Gate level, reset from X (hdr netlist in the RTL top) | `make gl_reset GL_UNIT=hdr` | pass, control outputs known in reset and 64 clocks after |
 | Gate level, `one_carrier_qpsk` (out netlist in the RTL top) | `make gl_test GL_UNIT=out` | pass, 325 checks (run on the out netlist before the latest out changes) |
 
@@ -105,9 +105,9 @@ Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering a
 | Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in block (ns) | Hold (ns) |
 |---|---|---|---|---|---|---|---|
 | ddc | 654,959 | 0 | 7.92 | 0 | +4.03 | +4.26 | +0.24 |
-| mf | 296,034 | 0 | 3.52 | 0 | -0.65, MF_NEW | -0.65 | +0.24 |
+| mf | 296,034 | 0 | 3.52 | 0 | -0.65, +1.73 | -0.65 | +0.24 |
 | btp | 17,140 | 1 | 0.27 | 0.49 | +2.14 | +2.65 | -0.78 |
-| det | 398,245 | 3 | 4.86 | 1.25 | +0.45, DET_NEW | +0.45 | -0.81 |
+| det | 398,245 | 3 | 4.86 | 1.25 | +0.45, +0.73 | +0.45 | -0.81 |
 | lre | 187,794 | 2 | 2.28 | 0.19 | +1.55 | +1.55 | -0.73 |
 | hdr | 22,203 | 1 | 0.39 | 0.10 | +2.27 | +6.20 | -0.76 |
 | trk | 187,888 | 2 | 2.38 | 0.53 | +0.45 | +0.45 | -0.65 |
@@ -132,7 +132,7 @@ In btp the flow also reports clock-tree leaf buffers above the library's fan-out
 
 - Layout: only hdr and btp have been taken through `make pnr`, both on earlier revisions. A rerun of hdr on the current RTL was started and was still in detailed routing (5,256 router violations after the second of its iterations) when the work stopped. Every other unit is past 40,000 cells, and the RTL sizes are localparams of the shared include file rather than module parameters, so no reduced-size layout configuration exists yet. The release checks of `make pnr` are not met.
 - Gate level: `make gl_reset` and `make gl_test` have not run on the whole block. Both pass with the hdr and out unit netlists inside the RTL top (`GL_UNIT=hdr`, `GL_UNIT=out`). Icarus needs about 10 KB per cell, about 20 GB for the whole block, and a Verilator build of the whole netlist would take hours.
-- Timing: the whole-block figures of `make synth` come from a run on the RTL before the latest back-end and det changes, with the unit netlists of ddc, btp, lre, hdr, trk and dmp unchanged since. Hold slack is before clock-tree synthesis and hold repair, so the SRAM data-input hold times show as negative there. sch has +0.03 ns at unit level against its port budget (the `dmp_end_desc` input to the pending-descriptor pick), and small RTL edits move unrelated paths by up to about 0.8 ns in this flow.
+- Timing: the whole-block figures of `make synth` come from a run on the RTL before the latest back-end, det and mf changes. The units changed since (mf, det, sch, ldpc, out) were synthesized again on this revision and meet timing at unit level (mf +1.73 ns, det +0.73 ns, sch +0.03 ns, ldpc +0.51 ns, out +1.56 ns), but the block has not been linked and timed again. Hold slack is before clock-tree synthesis and hold repair, so the SRAM data-input hold times show as negative there. sch's margin is small (the `dmp_end_desc` input to the pending-descriptor pick), and small RTL edits move unrelated paths by up to about 0.8 ns in this flow.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not yet been reviewed against the block-level timing, so copies that the block does not need are still in the RTL.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, and several units replicate control registers for fan-out.
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
@@ -143,4 +143,4 @@ In btp the flow also reports clock-tree leaf buffers above the library's fan-out
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The Es/N0 estimate has no accuracy bound in the specification. The ship-motion scenarios report a bias of -0.30 dB and a spread of 0.46 dB at 6 dB, and -0.08 dB and 0.56 dB at 3.5 dB, over 18 records each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
-- CI_TIME_LINE
+- CI took longer than the half hour aimed at on this machine while it was shared with synthesis and layout: lint 93 s, elab 113 s, test 2,034 s, formal 1,133 s and mutants 19 minutes.
