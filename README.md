@@ -69,14 +69,14 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Results
 
-Every figure names the target that produced it. The six CI targets were run by `.ci/run` on a clean clone, and synthesis, layout and the gate-level checks on copies of the sources, all on the eight-core development machine.
+Every figure names the target that produced it. The CI targets were run on clean clones of this work (lint, elab, test and coverage by `.ci/run`, formal and mutants by their own targets), and synthesis, layout and the gate-level checks on copies of the sources, all on the eight-core development machine while it was shared by several jobs.
 
 | Check | Target | Result |
 |---|---|---|
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
 | Tests | `make test` | 129 entries of `dv/tests.txt` (unit, back-end, `meet_*`, 26 top-level and 3 model tests); 127 passed on a clean-clone run of the revision before the last det and mf timing fixes, and the two `meet_det` benches that failed there to build (a port missing from the bench) pass after their fix; after the timing fixes every det and mf unit seed and the top-level `one_carrier_qpsk` and `mixed_rates` were run again and pass |
-| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit, and `cp_dr16_window_ahead_of_marker` is a listed hole (`dv/cover_holes.txt`) |
+| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` had no hit and is now a listed hole with its reason (`dv/cover_holes.txt`) |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 1,133 s on 2 jobs (648 s on a quieter machine): the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults run on this revision: 23 killed (M32 now by the det stage-order checks), M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived; M12's proof script failed to read the correlator after det moved its products onto the shared multiplier, was fixed, and its row is a known issue until the proof is seen to finish |
 | Gate level, reset from X (hdr netlist in the RTL top) | `make gl_reset GL_UNIT=hdr` | pass, control outputs known in reset and 64 clocks after |
@@ -130,7 +130,7 @@ In btp the flow also reports clock-tree leaf buffers above the library's fan-out
 
 ## Known issues
 
-- Layout: only hdr and btp have been taken through `make pnr`, both on earlier revisions. A rerun of hdr on the current RTL was started and was still in detailed routing (5,256 router violations after the second of its iterations) when the work stopped. Every other unit is past 40,000 cells, and the RTL sizes are localparams of the shared include file rather than module parameters, so no reduced-size layout configuration exists yet. The release checks of `make pnr` are not met.
+- Layout: only hdr and btp have been taken through `make pnr`, both on earlier revisions. A rerun of hdr on the current RTL was started and had reached zero router violations in detailed routing but had not finished (no final timing report) when the work stopped. Every other unit is past 40,000 cells, and the RTL sizes are localparams of the shared include file rather than module parameters, so no reduced-size layout configuration exists yet. The release checks of `make pnr` are not met.
 - Gate level: `make gl_reset` and `make gl_test` have not run on the whole block. Both pass with the hdr and out unit netlists inside the RTL top (`GL_UNIT=hdr`, `GL_UNIT=out`). Icarus needs about 10 KB per cell, about 20 GB for the whole block, and a Verilator build of the whole netlist would take hours.
 - Timing: the whole-block figures of `make synth` come from a run on the RTL before the latest back-end, det and mf changes. The units changed since (mf, det, sch, ldpc, out) were synthesized again on this revision and meet timing at unit level (mf +1.73 ns, det +0.73 ns, sch +0.03 ns, ldpc +0.51 ns, out +1.56 ns), but the block has not been linked and timed again. Hold slack is before clock-tree synthesis and hold repair, so the SRAM data-input hold times show as negative there. sch's margin is small (the `dmp_end_desc` input to the pending-descriptor pick), and small RTL edits move unrelated paths by up to about 0.8 ns in this flow.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not yet been reviewed against the block-level timing, so copies that the block does not need are still in the RTL.
