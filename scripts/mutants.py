@@ -8,12 +8,14 @@ scripts/mutants.py --apply ID DIR writes the mutated file under DIR and DIR/UNIT
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 WORK = os.path.join(ROOT, 'build', 'mutants')
 PROOFS = os.path.join(ROOT, 'dv', 'mutants')
+PROOF_SECONDS = 1800
 
 
 def rows():
@@ -55,10 +57,18 @@ def prove(row):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.dirname(work), exist_ok=True)
     env = dict(os.environ, TMPDIR='/tmp')
+    # A proof that runs past its time limit is not a proof, so the mutant counts as not proved.
     with open(os.path.join(WORK, row['id'], 'eqy.txt'), 'w') as log:
-        result = subprocess.run(['eqy', '-j', '2', '-d', work, os.path.join(PROOFS, row['id'] + '.eqy')],
-                                cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
-    return result.returncode == 0 and os.path.exists(os.path.join(work, 'PASS'))
+        proof = subprocess.Popen(['eqy', '-j', '2', '-d', work, os.path.join(PROOFS, row['id'] + '.eqy')],
+                                 cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = proof.wait(timeout=PROOF_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(proof.pid, signal.SIGKILL)
+            proof.wait()
+            log.write('eqy stopped after %d s\n' % PROOF_SECONDS)
+            return False
+    return code == 0 and os.path.exists(os.path.join(work, 'PASS'))
 
 
 def run(row):
