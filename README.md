@@ -142,5 +142,6 @@ In btp the flow also reports clock-tree leaf buffers above the library's fan-out
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write), and the tests reach only 3 of the 6 loop symbols in flight that the checker allows. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The Es/N0 estimate has no accuracy bound in the specification. The ship-motion scenarios report a bias of -0.30 dB and a spread of 0.46 dB at 6 dB, and -0.08 dB and 0.56 dB at 3.5 dB, over 18 records each.
+- Mutant M12 is listed as a known survivor in `dv/mutants.tsv`: its equivalence proof now reads the shared multipliers of the correlator and was not seen to finish on this revision. Mutant proofs stop after 30 minutes and then count as not proved.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
 - CI took longer than the half hour aimed at on this machine while it was shared with synthesis and layout: lint 93 s, elab 113 s, test 2,034 s, formal 1,133 s and mutants 19 minutes.
