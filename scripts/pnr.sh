@@ -5,7 +5,8 @@ unit=$1
 target=${2:-finish}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/pnr/$unit
-[ -f "$root/rtl/$unit.f" ] || { echo "FAIL pnr: no file list rtl/$unit.f"; exit 1; }
+[ -f "$root/rtl/$unit.f" ] || grep -q "^LAYOUT_LIST_$unit " "$root/syn/config.mk" ||
+  { echo "FAIL pnr: no file list rtl/$unit.f and no LAYOUT_LIST_$unit in syn/config.mk"; exit 1; }
 
 # snapshot, so edits made during the run do not reach it
 rm -rf "$work"
@@ -15,7 +16,7 @@ cp -r "$root/rtl" "$root/syn" "$work/src/"
 cd "$work"
 export TMPDIR=/tmp
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/src/syn/config.mk" SRC_ROOT="$work/src" \
-  UNIT="$unit" NUM_CORES="$(nproc)" "$target" >"$work/flow.log" 2>&1 || {
+  UNIT="$unit" NUM_CORES="${PNR_CORES:-$(nproc)}" "$target" >"$work/flow.log" 2>&1 || {
   tail -30 "$work/flow.log"
   echo "FAIL pnr $unit: flow stopped, see $work/flow.log"
   exit 1

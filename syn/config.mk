@@ -8,9 +8,16 @@ export DESIGN_NICKNAME = dbd_$(UNIT)
 # SRC_ROOT is the snapshot of the repository that scripts/pnr.sh takes, so later edits
 # do not change a run in progress.
 SRC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(addprefix $(SRC_ROOT)/,$(shell grep -v '^ *\#' $(SRC_ROOT)/rtl/$(UNIT).f))
+LAYOUT_LIST_$(UNIT) ?= $(UNIT)
+export VERILOG_FILES = $(addprefix $(SRC_ROOT)/,$(shell grep -v '^ *\#' $(SRC_ROOT)/rtl/$(LAYOUT_LIST_$(UNIT)).f))
 export VERILOG_INCLUDE_DIRS = $(SRC_ROOT)/rtl/include
-export VERILOG_DEFINES = -D DBD_SRAM_MACROS
+export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
+
+# REDUCED SIZES AND SUB-UNITS
+# A unit past 40,000 cells is laid out at a smaller size, set here and nowhere else, so the RTL
+# default stays full size. LAYOUT_DEFINES_<unit> overrides sizes of the include files (the
+# DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
+# laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,9 +1,19 @@
 // Shared widths, fields and codes of the Dumai-BDM units.
 
 // SIZES
+// A layout run of a unit past 40,000 cells may set a smaller count from syn/config.mk. The
+// widths below stay at full size, so ports and fields do not change.
+`ifdef DBD_LAYOUT_NCAR
+localparam DBD_NCAR       = `DBD_LAYOUT_NCAR;
+`else
 localparam DBD_NCAR       = 8;     // carrier slots
+`endif
 localparam DBD_CAR_W      = 3;
+`ifdef DBD_LAYOUT_NVNO
+localparam DBD_NVNO       = `DBD_LAYOUT_NVNO;
+`else
 localparam DBD_NVNO       = 8;     // virtual network operators
+`endif
 localparam DBD_VNO_W      = 3;
 localparam DBD_SAMP_W     = 16;    // I or Q of every sample and symbol stream
 localparam DBD_TIME_W     = 48;    // sample timestamp
