@@ -4,7 +4,7 @@ export TMPDIR := /tmp
 TOP_F := rtl/dbd_top.f
 INC := -Irtl/include
 
-.PHONY: all lint test elab model mutants pnr synth coverage gl_reset gl_test clean
+.PHONY: all lint test elab model mutants pnr pnr_report synth coverage gl_reset gl_test clean
 
 all: lint elab test
 
@@ -73,6 +73,10 @@ UNIT ?= hdr
 PNR_TARGET ?= finish
 pnr:
 	scripts/pnr.sh $(UNIT) $(PNR_TARGET)
+
+# The final figures of every finished layout run into the README table.
+pnr_report:
+	scripts/pnr_report.sh
 
 # GATE LEVEL (outside CI)
 # The synthesized netlist through reset from unknown state in Icarus, and one top-level test.
