@@ -77,6 +77,7 @@ pnr:
 # GATE LEVEL (outside CI)
 # The synthesized netlist through reset from unknown state in Icarus, and one top-level test.
 # GL_UNIT=<unit> runs both with that unit's netlist inside the RTL top.
+# GL_BUFFERS=0 removes the buffers first, and the block is then linked from the unit netlists.
 GL_UNIT ?= top
 GL_NETLIST ?= build/synth/$(GL_UNIT)/netlist_buffered.v
 gl_reset:

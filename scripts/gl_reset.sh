@@ -13,6 +13,13 @@ cd "$root"
 mem_gb=${GL_MEM_GB:-16}
 ulimit -v $((mem_gb * 1024 * 1024))
 
+# With GL_BUFFERS=0 the buffers are removed first. They pass every value unchanged in a zero-delay
+# run, and they are about half of the cells of the larger units.
+if [ "${GL_BUFFERS:-1}" = 0 ]; then
+  scripts/gl_unbuffer.sh "$unit" || { echo "FAIL gl_reset $unit: buffer removal"; exit 1; }
+  netlist=$root/build/gl/unbuffered/$unit.v
+fi
+
 rm -rf "$out"
 scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_reset $unit: netlist"; exit 1; }
 rtl=()

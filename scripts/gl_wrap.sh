@@ -11,10 +11,19 @@ mkdir -p "$out"
 
 # A netlist with ports split into escaped single bits gets them joined back into vectors, so the
 # testbenches connect to it by name as they do to the RTL. Whole vector ports pass straight through.
+# Only the ports of the top module count, since a linked block netlist also holds its units.
 awk -v top="$top" -v wrapper="$out/wrapper.v" '
   !renamed && $0 ~ ("^module " top " ?\\(") {
     sub("module " top " ?\\(", "module " top "_netlist (")
     renamed = 1
+    inside = 1
+  }
+  inside && $1 == "endmodule" {
+    inside = 0
+  }
+  !inside {
+    print
+    next
   }
   ($1 == "input" || $1 == "output") && $2 ~ /^\[[0-9]+:0\]$/ {
     name = $3
