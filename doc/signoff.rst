@@ -28,6 +28,11 @@ Targets
 ``GL_NETLIST`` sets the netlist (default ``build/synth/top/netlist_buffered.v``).
 ``GL_UNIT`` selects what it holds. With ``top`` (the default) the whole block is the netlist. With a unit name (``GL_UNIT=out``) that unit's netlist from ``make synth`` takes the place of its RTL inside the RTL top, which lets us run both flows on a netlist that fits the machine.
 A missing netlist, a build error, a crash or a missing PASS line fails the target.
+
+With ``GL_BUFFERS=0`` the scripts first remove every buffer with the OpenROAD ``remove_buffers`` command (``syn/unbuffer.tcl``) and simulate what is left.
+A buffer passes 0, 1 and X unchanged in a zero-delay run, so both checks mean the same on the smaller netlist, and buffers are about half of the cells of the larger units.
+With ``top`` the block is then the top-level netlist of ``make synth`` linked to every unit netlist, each without its buffers, so the port buffers that the block run adds are left out too.
+The netlists without buffers are kept in ``build/gl/unbuffered`` and made again only when the netlist they come from is newer.
 Both scripts limit their memory to 16 GB (``GL_MEM_GB``), so a netlist that is too large fails its build instead of starving other jobs.
 
 Reset from unknown state
@@ -90,8 +95,11 @@ What they do not check
 Results
 -------
 
-The whole-block netlist has not been run. Its synthesis did not finish on the development machine, so both targets fail on the default path with the missing netlist.
-The runs below put one unit's netlist into the RTL top. The out unit drives every control output of the block.
+Every unit netlist of this revision passes ``make gl_reset`` inside the RTL top.
+``make gl_test`` was run on the hdr and btp netlists and passes, with every record, counter and producer index compared with the model.
+The other nine units were not run through ``make gl_test``, because a Verilator build took about 40 minutes even for these two small netlists while the machine also ran layouts (a load average near 40 on 8 cores), and the larger units would take many hours.
+The whole block was not run in either target (see below).
+Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
 .. list-table::
    :header-rows: 1
@@ -101,27 +109,117 @@ The runs below put one unit's netlist into the RTL top. The out unit drives ever
      - Result
      - Build
      - Run
+     - Memory
+   * - ``make gl_reset GL_UNIT=ddc``
+     - ddc, 654,959 cells
+     - pass
+     - 608 s
+     - 300 s
+     - 5.6 GB
+   * - ``make gl_reset GL_UNIT=mf``
+     - mf, 298,576 cells
+     - pass
+     - 196 s
+     - 95 s
+     - 2.7 GB
+   * - ``make gl_reset GL_UNIT=btp``
+     - btp, 17,140 cells
+     - pass
+     - 47 s
+     - 27 s
+     - 0.3 GB
+   * - ``make gl_reset GL_UNIT=det``
+     - det, 400,014 cells
+     - pass
+     - 242 s
+     - 103 s
+     - 3.5 GB
+   * - ``make gl_reset GL_UNIT=lre``
+     - lre, 187,794 cells
+     - pass
+     - 199 s
+     - 94 s
+     - 1.7 GB
    * - ``make gl_reset GL_UNIT=hdr``
-     - hdr, 21,138 cells
+     - hdr, 22,203 cells
      - pass
-     - 32 s
-     - 12 s
+     - 47 s
+     - 22 s
+     - 0.4 GB
+   * - ``make gl_reset GL_UNIT=trk``
+     - trk, 187,888 cells
+     - pass
+     - 99 s
+     - 49 s
+     - 1.7 GB
+   * - ``make gl_reset GL_UNIT=dmp``
+     - dmp, 147,975 cells
+     - pass
+     - 167 s
+     - 93 s
+     - 1.3 GB
+   * - ``make gl_reset GL_UNIT=sch``
+     - sch, 90,670 cells
+     - pass
+     - 108 s
+     - 54 s
+     - 0.9 GB
+   * - ``make gl_reset GL_UNIT=ldpc``
+     - ldpc, 154,987 cells
+     - pass
+     - 202 s
+     - 107 s
+     - 1.4 GB
    * - ``make gl_reset GL_UNIT=out``
-     - out, 113,823 cells
+     - out, 118,332 cells
      - pass
-     - 80 s
+     - 129 s
+     - 59 s
+     - 1.1 GB
+   * - ``make gl_reset GL_UNIT=hdr GL_BUFFERS=0``
+     - hdr, 18,327 cells
+     - pass
+     - 60 s
      - 21 s
+     - 0.3 GB
+   * - ``scripts/gl_reset.sh`` on det without buffers
+     - det, 184,910 cells
+     - pass
+     - about 400 s
+     - 158 s
+     - 2.1 GB
    * - ``make gl_test GL_UNIT=hdr``
-     - hdr, 21,138 cells
-     - pass, 325 checks, 8 AXI bursts
-     - 719 s
-     - 58 s
-   * - ``make gl_test GL_UNIT=out``
-     - out, 113,823 cells
-     - pass, 325 checks, 8 AXI bursts
-     - 3,099 s
-     - 84 s
+     - hdr, 22,203 cells
+     - pass, 455 checks, 8 AXI bursts
+     - 2,330 s
+     - 235 s
+     - 0.8 GB
+   * - ``make gl_test GL_UNIT=btp``
+     - btp, 17,140 cells
+     - pass, 455 checks, 8 AXI bursts
+     - 2,390 s
+     - 127 s
+     - 0.7 GB
 
-The cost grows quickly with the netlist.
-Icarus took 1.1 GB to build the out run, about 10 KB per cell, so the whole block of about 2 million cells would need about 20 GB, more than the memory limit and close to all of the machine.
-Verilator spent about 19 minutes translating the out run and 32 minutes compiling it, against under one minute and 11 minutes for hdr, so a whole-block build is expected to take many hours.
+The test netlists were written by ``make synth`` on this revision.
+The hdr build of ``make gl_test`` finished, but the script failed after it because it was edited during the run, so the simulation was started by hand with the command and seed of the script.
+
+Memory and the whole block
+--------------------------
+
+Icarus needs about 8 KB per cell of a buffered netlist (ddc, det and mf, after the RTL part of about 0.3 GB), so the whole block of 2.27 million cells would need about 18 GB.
+That is more than the 16 GB limit of the scripts and more than the machine had free while layouts ran.
+The build (``ivl``) holds the peak, and the simulation needs about a third of it.
+
+Buffers are 54% of the cells of the units (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
+Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell, and the block linked without buffers (``scripts/gl_unbuffer.sh top``) has 1,057,562 cells, so it is expected to need about 10.5 GB.
+It was not run, because the block timing run of ``make synth`` held about 8 GB at the same time and the build would not have finished in the time left.
+
+We also measured the PDK cell models against leaner cell libraries on a generated netlist of 50,000 cells (flops, nand2, inv, mux2 and a21oi):
+
+* The PDK models need about 10 KB per cell to build and 3.6 KB to run.
+* The same cells without specify blocks save 4%.
+* One primitive or UDP per cell module, with the same functions and UDPs, saves 14% in the build and 24% in the run.
+* Cells written in place as primitives or continuous assignments save 55%, but the build time of ``ivl`` then grows much faster than the netlist (6 s at 10,000 cells, 375 s at 50,000), which rules it out for the block.
+
+A library of our own would have to be kept equal to the PDK models by hand and saves less than buffer removal, so we do not use one.
