@@ -156,7 +156,8 @@ summary=build/synth/summary.txt
 for unit in "${units[@]}"; do
   lines=$(cat "build/synth/$unit/summary.txt" 2>/dev/null || echo "FAIL $unit: no result")
   echo "$lines" | tee -a "$summary"
-  case $lines in *FAIL* | *"slack -"*) status=1 ;; esac
+  # Hold is timed before clock-tree synthesis and hold repair, so only setup fails the run here.
+  case $lines in *FAIL* | *"setup_slack -"*) status=1 ;; esac
 done
 # Worst failing setup paths of the block, one per endpoint: slack, start and end
 if [ $block = 1 ] && [ -s build/synth/top/failing.txt ]; then
