@@ -213,7 +213,7 @@ The build (``ivl``) holds the peak, and the simulation needs about a third of it
 
 Buffers are 54% of the cells of the units (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
 Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell, and the block linked without buffers (``scripts/gl_unbuffer.sh top``) has 1,057,562 cells, so it is expected to need about 10.5 GB.
-It was not run, because the block timing run of ``make synth`` held about 8 GB at the same time and the build would not have finished in the time left.
+It has not been run yet. The block timing run of ``make synth`` held about 9 GB at the same time, and the build was expected to take over half an hour on the loaded machine.
 
 We also measured the PDK cell models against leaner cell libraries on a generated netlist of 50,000 cells (flops, nand2, inv, mux2 and a21oi):
 
