@@ -18,20 +18,23 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # default stays full size. LAYOUT_DEFINES_<unit> overrides sizes of the include files (the
 # DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
-# trk: its shared engines alone are past 40,000 cells, so its sub-units are laid out one by one
-# at full size. The top-level CORDIC is the same module as the one inside trk_est.
+# lre and trk: their shared engines alone are past 40,000 cells (the lre estimator engine
+# synthesizes to 55,755 cells even with 2 of its 8 lanes), so their sub-units are laid out one
+# by one at full size. The CORDIC at the top of trk is the same module as the one inside
+# trk_est, and lre_conj_mult takes the default parameters, which are those of the estimator's
+# phase pass.
 LAYOUT_LIST_trk_est = trk
 LAYOUT_LIST_trk_rd = trk
 LAYOUT_LIST_trk_rot = trk
 LAYOUT_LIST_trk_wr = trk
-# lre: the estimator engine with 2 of its 8 identical MAC lanes, and the derotator at full size
-LAYOUT_LIST_lre_engine = lre
-LAYOUT_DEFINES_lre_engine = -D DBD_LAYOUT_LRE_LANES=2
 LAYOUT_LIST_lre_derot = lre
+LAYOUT_LIST_lre_cordic = lre
+LAYOUT_LIST_lre_lane = lre
+LAYOUT_LIST_lre_conj_mult = lre
 # ABC's speed script buffers the wide arithmetic of lre and trk until buffers are over half of
 # the cells (107,725 of 203,617 in lre), so their runs map for area and leave buffering and
 # sizing to the timing repair of the flow.
-ABC_AREA_UNITS = lre_engine lre_derot trk_est trk_rd trk_rot trk_wr
+ABC_AREA_UNITS = trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc

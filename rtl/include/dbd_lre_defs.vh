@@ -9,14 +9,7 @@ localparam LRE_EXP_W      = 4;     // block exponent e
 localparam LRE_MAG_W      = 16;    // largest |i| or |q|, up to 32768
 
 // CORRELATOR
-// A layout run may set fewer lanes from syn/config.mk. Each lane is an identical copy, and the
-// lane index keeps its full width.
-`ifdef DBD_LAYOUT_LRE_LANES
-localparam LRE_LANES      = `DBD_LAYOUT_LRE_LANES;
-`else
 localparam LRE_LANES      = 8;
-`endif
-localparam LRE_LANE_IDX_W = 3;
 localparam LRE_WQ_W       = 10;    // normalized preamble component
 localparam LRE_WQ_MAX     = 511;
 localparam LRE_PROD_W     = 20;    // lane product, one part

@@ -51,10 +51,8 @@ module dbd_lre_engine (
   localparam signed [FPROD_W-1:0] FREQ_ROUND = 1 << (FREQ_SHIFT - 1);
   localparam [LRE_ANGLE_W-1:0] PHASE_OFFSET = 1 << (LRE_ANGLE_W - 3);  // eighth of a cycle
   localparam [LRE_ANGLE_W-1:0] PHASE_ROUND = 8;
-  localparam LANE_IDX_W = LRE_LANE_IDX_W;
-  localparam integer LANE_LAST_INDEX = LRE_LANES - 1;
-  localparam [LANE_IDX_W-1:0] LANE_LAST = LANE_LAST_INDEX[LANE_IDX_W-1:0];
-  localparam LANE_SEL_W = (LRE_LANES > 1) ? $clog2(LRE_LANES) : 1;  // lane array index
+  localparam LANE_IDX_W = 3;
+  localparam [LANE_IDX_W-1:0] LANE_LAST = {LANE_IDX_W{1'b1}};
   localparam [DBD_L0_W:0] LANE_COUNT = LRE_LANES;
   localparam SUM_HIGH_W = LRE_SUM_W - LRE_SUM_LOW_W;
   localparam WSUM_TOP_W = LRE_WSUM_W - LRE_SUM_LOW_W;
@@ -284,8 +282,8 @@ module dbd_lre_engine (
   end
 
   always @(posedge clk) begin
-    w1_re     <= $signed(hold_re[weigh_lane[LANE_SEL_W-1:0]]);
-    w1_im     <= $signed(hold_im[weigh_lane[LANE_SEL_W-1:0]]);
+    w1_re     <= $signed(hold_re[weigh_lane]);
+    w1_im     <= $signed(hold_im[weigh_lane]);
     w1_weight <= weight_value;
   end
 
