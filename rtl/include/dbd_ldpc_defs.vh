@@ -1,7 +1,13 @@
 // Widths, fields and limits of the LDPC decoder.
 
 // DATAPATH
+// A layout run may set fewer lanes from syn/config.mk. The shift field and the LLR buffer word
+// stay at full width, so only the lane rows, rotators, CRC and RAM widths shrink.
+`ifdef DBD_LAYOUT_LDPC_LANES
+localparam LDPC_LANES      = `DBD_LAYOUT_LDPC_LANES;
+`else
 localparam LDPC_LANES      = 64;    // check rows of a layer, one per lane
+`endif
 localparam LDPC_LANE_AW    = 6;
 localparam LDPC_CH_W       = 6;     // channel LLR
 localparam LDPC_POST_W     = 8;     // posterior
@@ -12,6 +18,7 @@ localparam LDPC_MAG_MAX    = 31;
 localparam LDPC_OFFSET     = 1;     // min-sum offset
 localparam LDPC_POST_ROW_W = LDPC_LANES * LDPC_POST_W;   // 512
 localparam LDPC_Q_ROW_W    = LDPC_LANES * LDPC_Q_W;      // 576
+localparam LDPC_LLR_ROW_W  = LDPC_LANES * LDPC_CH_W;     // 384, one LLR buffer word at full size
 
 // CODE LIMITS
 localparam LDPC_MAX_COLS   = 96;
@@ -34,7 +41,7 @@ localparam LDPC_CHK_PAR_BIT  = 15;
 localparam LDPC_CHK_ROW_W    = LDPC_LANES * LDPC_CHK_LANE_W;   // 1024
 
 // LANE CONTROL COPIES
-localparam LDPC_CTRL_COPIES = 16;    // one per group of four lanes
+localparam LDPC_CTRL_COPIES = LDPC_LANES / 4;    // one per group of four lanes
 localparam LDPC_CTRL_GROUP  = LDPC_LANES / LDPC_CTRL_COPIES;
 
 // LAYER FIFO ENTRY {edge, col, shift, Q}
@@ -62,6 +69,7 @@ localparam LDPC_SHAPE_KCOLS_LSB = 16;
 
 // WRITE-BACK AND CRC
 localparam LDPC_WB_COLS     = 6;    // information columns per LLR buffer word
+localparam LDPC_WB_ROW_W    = LDPC_WB_COLS * LDPC_LANES;   // 384
 localparam LDPC_CRC_W       = 16;
 localparam LDPC_CRC_POLY    = 16'h1021;
 localparam LDPC_CRC_INIT    = 16'hFFFF;

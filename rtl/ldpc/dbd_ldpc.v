@@ -121,7 +121,7 @@ module dbd_ldpc (
   wire [LDPC_PASS_W-1:0] dec_last_pass;
   wire ld_we;
   wire [LDPC_COL_W-1:0] ld_col;
-  wire [DBD_WORD_W-1:0] ld_llr;
+  wire [LDPC_LLR_ROW_W-1:0] ld_llr;
   wire pass_done;
   wire pass_zero;
   wire wb_re;

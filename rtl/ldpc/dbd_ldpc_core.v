@@ -44,7 +44,7 @@ module dbd_ldpc_core (
   // channel load
   input wire ld_we;
   input wire [LDPC_COL_W-1:0] ld_col;
-  input wire [DBD_WORD_W-1:0] ld_llr;
+  input wire [LDPC_LLR_ROW_W-1:0] ld_llr;
   // issue, stage 0
   input wire is_fire;
   input wire [LDPC_COL_W-1:0] is_col;
@@ -160,6 +160,7 @@ module dbd_ldpc_core (
 
   dbd_ldpc_rotate #(
       .ELEM_W    (LDPC_POST_W),
+      .NELEM     (LDPC_LANES),
       .SEL_COPIES(LDPC_CTRL_COPIES)
   ) u_rot_read (
       .rot_in   (post_rdata),
@@ -272,6 +273,7 @@ module dbd_ldpc_core (
   // WRITE, INVERSE ROTATION
   dbd_ldpc_rotate #(
       .ELEM_W    (LDPC_POST_W),
+      .NELEM     (LDPC_LANES),
       .SEL_COPIES(LDPC_CTRL_COPIES)
   ) u_rot_write (
       .rot_in   (wr_post),

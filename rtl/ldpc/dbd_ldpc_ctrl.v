@@ -76,7 +76,7 @@ module dbd_ldpc_ctrl (
   output wire [LDPC_PASS_W-1:0] dec_last_pass;
   output wire ld_we;
   output reg [LDPC_COL_W-1:0] ld_col;
-  output wire [DBD_WORD_W-1:0] ld_llr;
+  output wire [LDPC_LLR_ROW_W-1:0] ld_llr;
   input wire pass_done;
   input wire pass_zero;
   output wire wb_re;
@@ -210,7 +210,14 @@ module dbd_ldpc_ctrl (
   // The buffer port registers its read data, so a word goes to the posterior RAM in the clock
   // it arrives.
   assign ld_we  = sch_ldpc_rvalid & (state == ST_LOAD);
-  assign ld_llr = sch_ldpc_rdata;
+  assign ld_llr = sch_ldpc_rdata[LDPC_LLR_ROW_W-1:0];
+
+  // reduced layout size only
+  generate
+    if (LDPC_LLR_ROW_W < DBD_WORD_W) begin : g_narrow_load
+      wire unused_rdata = ^sch_ldpc_rdata[DBD_WORD_W-1:LDPC_LLR_ROW_W];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,7 +271,7 @@ module dbd_ldpc_ctrl (
   reg rd_done;
   reg [SLOT_W-1:0] rd_slot;
   reg [DBD_CW_WORD_W-1:0] rd_word;
-  reg [DBD_WORD_W-1:0] assembly;
+  reg [LDPC_WB_ROW_W-1:0] assembly;
   reg rd_last;
   reg [LDPC_CRC_W-1:0] crc;
   reg wr_is_last;
@@ -312,7 +319,7 @@ module dbd_ldpc_ctrl (
   end
 
   // assembly and CRC
-  reg [DBD_WORD_W-1:0] word_next;
+  reg [LDPC_WB_ROW_W-1:0] word_next;
   integer s;
 
   always @(*) begin
@@ -389,6 +396,13 @@ module dbd_ldpc_ctrl (
         if (rd_valid_slot[slot] && rd_done_slot[slot]) begin
           ldpc_wr_data[slot*LDPC_LANES+:LDPC_LANES] <= word_next[slot*LDPC_LANES+:LDPC_LANES];
         end
+      end
+    end
+
+    // reduced layout size only
+    if (LDPC_WB_ROW_W < DBD_WORD_W) begin : g_narrow_write
+      always @(posedge clk) begin
+        ldpc_wr_data[DBD_WORD_W-1:LDPC_WB_ROW_W] <= {(DBD_WORD_W - LDPC_WB_ROW_W) {1'b0}};
       end
     end
   endgenerate

@@ -1,4 +1,4 @@
-// Cyclic rotation of a 64-element row, element r of the output is element (r + shift) mod 64.
+// Cyclic rotation of a row of NELEM elements, element r of the output is element (r + shift) mod NELEM.
 module dbd_ldpc_rotate (
     rot_in,
     rot_shift,
@@ -6,9 +6,10 @@ module dbd_ldpc_rotate (
 );
 
   parameter ELEM_W = 8;
+  parameter NELEM = 64;
   parameter SEL_COPIES = 1;  // copies of rot_shift, each for a slice of the output elements
 
-  localparam ROW_W = 64 * ELEM_W;
+  localparam ROW_W = NELEM * ELEM_W;
   localparam SHIFT_W = 6;
 
   input wire [ROW_W-1:0] rot_in;
@@ -20,14 +21,16 @@ module dbd_ldpc_rotate (
 
   assign stage[0] = rot_in;
 
-  localparam SLICE = 64 / SEL_COPIES;
+  localparam SLICE = NELEM / SEL_COPIES;
 
+  // A row narrower than 64 (reduced layout size) takes the shift modulo NELEM, so the upper
+  // stages select the same element on both inputs and synthesis removes them.
   genvar b;
   genvar e;
   generate
     for (b = 0; b < SHIFT_W; b = b + 1) begin : g_stage
-      for (e = 0; e < 64; e = e + 1) begin : g_elem
-        localparam FROM = (e + (1 << b)) % 64;
+      for (e = 0; e < NELEM; e = e + 1) begin : g_elem
+        localparam FROM = (e + (1 << b)) % NELEM;
         localparam COPY = e / SLICE;
         assign stage[b+1][e*ELEM_W+:ELEM_W] = rot_shift[COPY*SHIFT_W+b]
             ? stage[b][FROM*ELEM_W+:ELEM_W]

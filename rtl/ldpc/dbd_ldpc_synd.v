@@ -37,7 +37,7 @@ module dbd_ldpc_synd (
   // channel load, written to both banks
   input wire ld_we;
   input wire [LDPC_COL_W-1:0] ld_col;
-  input wire [DBD_WORD_W-1:0] ld_llr;
+  input wire [LDPC_LLR_ROW_W-1:0] ld_llr;
   // issue
   input wire is_fire;
   input wire [LDPC_COL_W-1:0] is_col;
@@ -137,7 +137,8 @@ module dbd_ldpc_synd (
   wire [LDPC_LANES-1:0] hd_rot;
 
   dbd_ldpc_rotate #(
-      .ELEM_W(1)
+      .ELEM_W(1),
+      .NELEM (LDPC_LANES)
   ) u_rot (
       .rot_in   (hd_nat),
       .rot_shift(s1_shift),
