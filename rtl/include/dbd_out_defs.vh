@@ -1,5 +1,11 @@
 // Output unit widths, register offsets, record layout and states.
 
+// ARRAY INDEX WIDTHS
+// These equal the field widths at full size. At a reduced layout size the per-VNO and
+// per-carrier arrays are indexed by the low bits of the field.
+localparam OUT_VNO_IW         = (DBD_NVNO > 1) ? $clog2(DBD_NVNO) : 1;
+localparam OUT_CAR_IW         = (DBD_NCAR > 1) ? $clog2(DBD_NCAR) : 1;
+
 // APB REGIONS AND REGION 0 OFFSETS
 localparam OUT_REGION_W       = 4;
 localparam OUT_REGION_REGS    = 4'd0;

@@ -195,7 +195,8 @@ module dbd_out_rec (
   endgenerate
 
   always @(posedge clk) begin
-    if (accept_valid && queue_nonempty[sch_rec_vno]) next_desc[q_tail[sch_rec_vno]] <= sch_rec_desc;
+    if (accept_valid && queue_nonempty[sch_rec_vno[OUT_VNO_IW-1:0]])
+      next_desc[q_tail[sch_rec_vno[OUT_VNO_IW-1:0]]] <= sch_rec_desc;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -244,7 +245,7 @@ module dbd_out_rec (
     pick_vno = {DBD_VNO_W{1'b0}};
     for (i = DBD_NVNO - 1; i >= 0; i = i - 1) begin
       rr_index = pick_next + i[DBD_VNO_W-1:0];
-      if (cand[rr_index]) begin
+      if (cand[rr_index[OUT_VNO_IW-1:0]]) begin
         pick_any = 1'b1;
         pick_vno = rr_index;
       end
@@ -252,7 +253,7 @@ module dbd_out_rec (
   end
 
   wire                 pick_take = bld_free && pick_any;
-  wire                 pick_start = pick_take && cand_start[pick_vno];
+  wire                 pick_start = pick_take && cand_start[pick_vno[OUT_VNO_IW-1:0]];
 
   // DROPS OF A HALTED RING
   reg                  drop_any;
@@ -274,7 +275,7 @@ module dbd_out_rec (
   assign pop_valid   = pick_start || drop_take;
   assign pop_vno     = pick_start ? pick_vno : drop_pick;
   assign store_re    = pick_start;
-  assign store_raddr = q_head[pick_vno];
+  assign store_raddr = q_head[pick_vno[OUT_VNO_IW-1:0]];
 
   // Only one pop per clock: a start wins and the drop waits a clock.
   always @(posedge clk or negedge rst_n) begin
@@ -287,7 +288,7 @@ module dbd_out_rec (
       if (drop_take && !pick_start) begin
         drop_valid <= 1'b1;
         drop_vno   <= drop_pick;
-        drop_desc  <= q_head[drop_pick];
+        drop_desc  <= q_head[drop_pick[OUT_VNO_IW-1:0]];
       end
     end
   end
@@ -439,7 +440,7 @@ module dbd_out_rec (
                      {{OUT_WORDQ_AW{1'b0}}, wordq_pop};
       fetch_inflight <= fetch_inflight + {{OUT_WORDQ_AW{1'b0}}, fetch_grant} -
                         {{OUT_WORDQ_AW{1'b0}}, wordq_push};
-      if ((bld_state == OUT_BLD_SETUP) && !ring_halted[bld_vno]) begin
+      if ((bld_state == OUT_BLD_SETUP) && !ring_halted[bld_vno[OUT_VNO_IW-1:0]]) begin
         fetch_need <= {{(OUT_NEED_W - OUT_SUB_W) {1'b0}}, bld_sub} +
                       {{(OUT_NEED_W - OUT_LEN_W) {1'b0}}, setup_payload};
         fetch_word <= bld_word;
@@ -479,15 +480,15 @@ module dbd_out_rec (
         OUT_BLD_START1: bld_state <= OUT_BLD_START2;
         OUT_BLD_START2: bld_state <= OUT_BLD_START3;
         OUT_BLD_START3: begin
-          start_valid      <= 1'b1;
-          writing[bld_vno] <= 1'b1;
-          bld_state        <= OUT_BLD_SETUP;
+          start_valid                      <= 1'b1;
+          writing[bld_vno[OUT_VNO_IW-1:0]] <= 1'b1;
+          bld_state                        <= OUT_BLD_SETUP;
         end
         OUT_BLD_SETUP: begin
-          if (ring_halted[bld_vno]) begin
-            burst_valid      <= 1'b1;
-            writing[bld_vno] <= 1'b0;
-            bld_state        <= OUT_BLD_IDLE;
+          if (ring_halted[bld_vno[OUT_VNO_IW-1:0]]) begin
+            burst_valid                      <= 1'b1;
+            writing[bld_vno[OUT_VNO_IW-1:0]] <= 1'b0;
+            bld_state                        <= OUT_BLD_IDLE;
           end else begin
             bld_state <= OUT_BLD_BEATS;
           end
@@ -501,7 +502,7 @@ module dbd_out_rec (
         OUT_BLD_ADDR: begin
           awq_push    <= 1'b1;
           burst_valid <= 1'b1;
-          if (bld_beat == bld_total) writing[bld_vno] <= 1'b0;
+          if (bld_beat == bld_total) writing[bld_vno[OUT_VNO_IW-1:0]] <= 1'b0;
           bld_state <= OUT_BLD_IDLE;
         end
         default:        bld_state <= OUT_BLD_IDLE;
@@ -515,13 +516,13 @@ module dbd_out_rec (
       OUT_BLD_IDLE: begin
         if (pick_take) begin
           bld_vno   <= pick_vno;
-          bld_page  <= w_page[pick_vno];
-          bld_addr  <= w_addr[pick_vno];
-          bld_beat  <= w_beat[pick_vno];
-          bld_total <= w_total[pick_vno];
-          bld_word  <= w_word[pick_vno];
-          bld_sub   <= w_sub[pick_vno];
-          if (pick_start) start_desc <= q_head[pick_vno];
+          bld_page  <= w_page[pick_vno[OUT_VNO_IW-1:0]];
+          bld_addr  <= w_addr[pick_vno[OUT_VNO_IW-1:0]];
+          bld_beat  <= w_beat[pick_vno[OUT_VNO_IW-1:0]];
+          bld_total <= w_total[pick_vno[OUT_VNO_IW-1:0]];
+          bld_word  <= w_word[pick_vno[OUT_VNO_IW-1:0]];
+          bld_sub   <= w_sub[pick_vno[OUT_VNO_IW-1:0]];
+          if (pick_start) start_desc <= q_head[pick_vno[OUT_VNO_IW-1:0]];
         end
       end
       OUT_BLD_START1: begin
@@ -568,12 +569,12 @@ module dbd_out_rec (
       OUT_BLD_ADDR: begin
         burst_sent <= 1'b1;
         burst_last <= (bld_beat == bld_total);
-        w_page[bld_vno] <= bld_page;
-        w_addr[bld_vno] <= bld_addr + {{(DBD_AXI_AW - OUT_LEN_W - 3) {1'b0}}, bld_len, 3'd0};
-        w_beat[bld_vno] <= bld_beat;
-        w_total[bld_vno] <= bld_total;
-        w_word[bld_vno] <= bld_word;
-        w_sub[bld_vno] <= bld_sub;
+        w_page[bld_vno[OUT_VNO_IW-1:0]] <= bld_page;
+        w_addr[bld_vno[OUT_VNO_IW-1:0]] <= bld_addr + {{(DBD_AXI_AW - OUT_LEN_W - 3) {1'b0}}, bld_len, 3'd0};
+        w_beat[bld_vno[OUT_VNO_IW-1:0]] <= bld_beat;
+        w_total[bld_vno[OUT_VNO_IW-1:0]] <= bld_total;
+        w_word[bld_vno[OUT_VNO_IW-1:0]] <= bld_word;
+        w_sub[bld_vno[OUT_VNO_IW-1:0]] <= bld_sub;
       end
       default: ;
     endcase

@@ -160,11 +160,11 @@ module dbd_out_regs (
           reg_err   = 1'b0;
         end
         OUT_REG_MF_OVF[7:2]: begin
-          reg_rdata = {24'd0, mf_ovf_flag};
+          reg_rdata = {{(32 - DBD_NCAR) {1'b0}}, mf_ovf_flag};
           reg_err   = 1'b0;
         end
         OUT_REG_IRQ[7:2]: begin
-          reg_rdata = {24'd0, irq};
+          reg_rdata = {{(32 - DBD_NVNO) {1'b0}}, irq};
           reg_err   = reg_write;
         end
         default: ;
@@ -182,7 +182,7 @@ module dbd_out_regs (
             cfg_car_uwsel[car_index*DBD_UWSEL_W+:DBD_UWSEL_W],
             cfg_car_rolloff[car_index*2+:2],
             cfg_car_decim[car_index*3+:3],
-            cfg_car_en[car_sel]
+            cfg_car_en[car_sel[OUT_CAR_IW-1:0]]
           };
         end
         OUT_CAR_NCO:    reg_rdata = cfg_car_nco[car_index*32+:32];
@@ -193,7 +193,7 @@ module dbd_out_regs (
           reg_rdata = {4'd0, cfg_car_rsize[car_index*12+:12], 5'd0, cfg_car_rbase[car_index*11+:11]};
         end
         OUT_CAR_OVF_COUNT: begin
-          reg_rdata = {16'd0, ovf_count[car_sel]};
+          reg_rdata = {16'd0, ovf_count[car_sel[OUT_CAR_IW-1:0]]};
           reg_err   = reg_write;
         end
         OUT_CAR_FDELAY: begin
@@ -204,18 +204,22 @@ module dbd_out_regs (
     end else if (in_vno) begin
       reg_err = 1'b0;
       case (vno_word)
-        OUT_VNO_CTRL: reg_rdata = {31'd0, cfg_vno_en[vno_sel]};
+        OUT_VNO_CTRL: reg_rdata = {31'd0, cfg_vno_en[vno_sel[OUT_VNO_IW-1:0]]};
         OUT_VNO_STATUS: begin
           reg_rdata = {
-            22'd0, vno_drained[vno_sel], ring_halted[vno_sel], 5'd0, vno_status[vno_sel]
+            22'd0,
+            vno_drained[vno_sel[OUT_VNO_IW-1:0]],
+            ring_halted[vno_sel[OUT_VNO_IW-1:0]],
+            5'd0,
+            vno_status[vno_sel[OUT_VNO_IW-1:0]]
           };
         end
-        OUT_VNO_IRQ_MASK: reg_rdata = {29'd0, irq_mask[vno_sel]};
+        OUT_VNO_IRQ_MASK: reg_rdata = {29'd0, irq_mask[vno_sel[OUT_VNO_IW-1:0]]};
         OUT_VNO_QUOTA: reg_rdata = {25'd0, cfg_vno_quota[vno_index*DBD_QUOTA_W+:DBD_QUOTA_W]};
         OUT_VNO_QUANTUM: begin
           reg_rdata = {12'd0, cfg_vno_quantum[vno_index*DBD_QUANTUM_W+:DBD_QUANTUM_W]};
         end
-        OUT_VNO_ICAP: reg_rdata = {26'd0, icap_reg[vno_sel]};
+        OUT_VNO_ICAP: reg_rdata = {26'd0, icap_reg[vno_sel[OUT_VNO_IW-1:0]]};
         OUT_RING_BASE: reg_rdata = {ring_base[vno_index*(DBD_AXI_AW-6)+:(DBD_AXI_AW-6)], 6'd0};
         OUT_RING_CFG: begin
           reg_rdata = {

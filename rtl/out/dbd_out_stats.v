@@ -73,7 +73,14 @@ module dbd_out_stats (
 
   reg [OUT_CNT_W-1:0] counter[0:DBD_NVNO*OUT_NCNT-1];
 
-  assign stat_rd_data = counter[{stat_rd_vno, stat_rd_index}];
+  assign stat_rd_data = counter[{stat_rd_vno[OUT_VNO_IW-1:0], stat_rd_index}];
+
+  // reduced layout size only
+  generate
+    if (OUT_VNO_IW < DBD_VNO_W) begin : g_narrow_vno
+      wire unused_vno = ^stat_rd_vno[DBD_VNO_W-1:OUT_VNO_IW];
+    end
+  endgenerate
 
   // EVENT REGISTERS
   // Every event is registered before it is decoded and counted. The ports have only part of

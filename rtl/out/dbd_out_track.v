@@ -107,7 +107,7 @@ module dbd_out_track (
     rel_vno = {DBD_VNO_W{1'b0}};
     for (i = DBD_NVNO - 1; i >= 0; i = i - 1) begin
       rr_index = rel_next + i[DBD_VNO_W-1:0];
-      if (rel_cand[rr_index]) begin
+      if (rel_cand[rr_index[OUT_VNO_IW-1:0]]) begin
         rel_any = 1'b1;
         rel_vno = rr_index;
       end
@@ -248,11 +248,11 @@ module dbd_out_track (
       rel_evt_valid <= rel_any || drop_valid;
       if (rel_any) begin
         rel_next       <= rel_vno + 1'b1;
-        out_rel_desc   <= s0_desc[rel_vno];
-        out_rel_err    <= s_bad[rel_vno][0];
+        out_rel_desc   <= s0_desc[rel_vno[OUT_VNO_IW-1:0]];
+        out_rel_err    <= s_bad[rel_vno[OUT_VNO_IW-1:0]][0];
         rel_evt_vno    <= rel_vno;
-        rel_evt_ok     <= !s_bad[rel_vno][0];
-        rel_evt_crc_ok <= s_crc[rel_vno][0];
+        rel_evt_ok     <= !s_bad[rel_vno[OUT_VNO_IW-1:0]][0];
+        rel_evt_crc_ok <= s_crc[rel_vno[OUT_VNO_IW-1:0]][0];
       end else if (drop_valid) begin
         out_rel_desc   <= drop_desc;
         out_rel_err    <= 1'b1;
