@@ -18,6 +18,10 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # default stays full size. LAYOUT_DEFINES_<unit> overrides sizes of the include files (the
 # DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
+# ldpc: the 64 lanes and their rotators are the bulk, so 8 lanes (two lane groups) with the full code limits.
+LAYOUT_DEFINES_ldpc = -D DBD_LAYOUT_LDPC_LANES=8
+# out: per-VNO rings, statistics and registers are the bulk, so two VNOs and two carriers.
+LAYOUT_DEFINES_out = -D DBD_LAYOUT_NVNO=2 -D DBD_LAYOUT_NCAR=2
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
