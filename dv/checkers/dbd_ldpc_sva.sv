@@ -30,6 +30,12 @@ module dbd_ldpc_sva (
     input logic [  2:0] fetch_count,
     input logic         hd_pop,
     input logic         hd_valid,
+    input logic         ret_valid,
+    input logic         pos_full,
+    input logic         layer_final,
+    input logic [  4:0] f_pos,
+    input logic [  6:0] f_layer,
+    input logic [  6:0] dec_layers,
     input logic         load_state,
     input logic         ld_we,
     input logic         sch_code_rel_valid,
@@ -114,6 +120,12 @@ module dbd_ldpc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fetch_count <= 3'd4);
   a_fetch_pop :
   assert property (@(posedge clk) disable iff (!rst_n) hd_pop |-> hd_valid);
+  // the look-ahead compares hold the compares of the current position and layer
+  a_fetch_pos_full :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> pos_full == (f_pos == 5'd31));
+  a_fetch_layer_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid |-> layer_final == (f_layer == dec_layers - 7'd1));
 
   // IN-USE COUNTS
   a_release_held :
@@ -153,6 +165,12 @@ bind dbd_ldpc dbd_ldpc_sva u_sva (
     .fetch_count(u_fetch.q_count),
     .hd_pop(hd_pop),
     .hd_valid(hd_valid),
+    .ret_valid(u_fetch.ret_valid),
+    .pos_full(u_fetch.pos_full),
+    .layer_final(u_fetch.layer_final),
+    .f_pos(u_fetch.f_pos),
+    .f_layer(u_fetch.f_layer),
+    .dec_layers(u_fetch.dec_layers),
     .load_state(u_ctrl.state == 2'd1),
     .ld_we(ld_we),
     .sch_code_rel_valid(sch_code_rel_valid),

@@ -56,6 +56,8 @@ module dbd_ldpc_fetch (
   reg squash;
   reg [LDPC_POS_W-1:0] f_pos;
   reg [DBD_LAYERS_W-1:0] f_layer;
+  reg pos_full;  // f_pos is the last edge position
+  reg layer_final;  // f_layer is the last layer
   reg end_known;
   reg [DBD_MTX_AW-1:0] end_addr;
   reg [DBD_MTX_AW-1:0] inflight_addr;
@@ -67,12 +69,13 @@ module dbd_ldpc_fetch (
 
   // RETURNED ENTRY
   // A layer also ends after LDPC_MAX_DEG edges, so a matrix without end marks cannot stall
-  // the decoder.
+  // the decoder. The position and layer compares are registered ahead, because the matrix
+  // macro's read data arrives late in the clock and selects the next fetch address.
   wire ret_valid = inflight & ~squash;
   wire [LDPC_COL_W-1:0] ret_col = fe_rdata[DBD_MTX_COL_LSB+:LDPC_COL_W];
   wire [LDPC_SHIFT_W-1:0] ret_shift = fe_rdata[DBD_MTX_SHIFT_LSB+:LDPC_SHIFT_W];
-  wire ret_eol = fe_rdata[DBD_MTX_EOL_BIT] | (f_pos == LDPC_MAX_DEG[LDPC_POS_W-1:0] - 1'b1);
-  wire ret_last = ret_eol & (f_layer == dec_layers - 1'b1);
+  wire ret_eol = fe_rdata[DBD_MTX_EOL_BIT] | pos_full;
+  wire ret_last = ret_eol & layer_final;
   wire granted = fe_re & fe_gnt;
 
   // The end of the code is learned at the first wrap, which costs one squashed read. Later
@@ -123,6 +126,34 @@ module dbd_ldpc_fetch (
           f_layer <= f_layer + 1'b1;
         end
       end
+    end
+  end
+
+  // LOOK-AHEAD COMPARES
+  // dec_layers is loaded in the dispatch clock, so the layer compare is refreshed in every clock
+  // without a returned entry. The first entry returns two clocks after dec_start.
+  wire [DBD_LAYERS_W-1:0] layers_minus1 = dec_layers - 1'b1;
+  wire [DBD_LAYERS_W-1:0] layers_minus2 = dec_layers - {{(DBD_LAYERS_W - 2) {1'b0}}, 2'd2};
+  wire [  LDPC_POS_W-1:0] pos_minus2 = LDPC_MAX_DEG[LDPC_POS_W-1:0] - {{(LDPC_POS_W - 2) {1'b0}}, 2'd2};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_full    <= 1'b0;
+      layer_final <= 1'b0;
+    end else if (dec_start) begin
+      pos_full    <= 1'b0;
+      layer_final <= 1'b0;
+    end else if (!dec_stop && ret_valid) begin
+      pos_full <= ~ret_eol & (f_pos == pos_minus2);
+      if (ret_last) begin
+        layer_final <= (layers_minus1 == {DBD_LAYERS_W{1'b0}});
+      end else if (ret_eol) begin
+        layer_final <= (f_layer == layers_minus2);
+      end else begin
+        layer_final <= (f_layer == layers_minus1);
+      end
+    end else begin
+      layer_final <= (f_layer == layers_minus1);
     end
   end
 
