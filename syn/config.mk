@@ -39,6 +39,10 @@ LAYOUT_LIST_lre_conj_mult = lre
 ABC_AREA_UNITS = trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
+# ldpc: the 64 lanes and their rotators are the bulk, so 8 lanes (two lane groups) with the full code limits.
+LAYOUT_DEFINES_ldpc = -D DBD_LAYOUT_LDPC_LANES=8
+# out: per-VNO rings, statistics and registers are the bulk, so two VNOs and two carriers.
+LAYOUT_DEFINES_out = -D DBD_LAYOUT_NVNO=2 -D DBD_LAYOUT_NCAR=2
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
