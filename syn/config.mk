@@ -18,6 +18,8 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # default stays full size. LAYOUT_DEFINES_<unit> overrides sizes of the include files (the
 # DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
+# sch: 32 of the 128 descriptors, so the descriptor flop arrays shrink and the metadata RAM stays in macros.
+LAYOUT_DEFINES_sch = -D DBD_LAYOUT_NDESC=32
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,11 +1,20 @@
 // Scheduler widths, descriptor layout and states.
 
+// DESCRIPTORS
+// A layout run may set fewer descriptors from syn/config.mk. The descriptor width and the
+// search width stay at full size, so the page search and the ports do not change.
+`ifdef DBD_LAYOUT_NDESC
+localparam SCH_NDESC      = `DBD_LAYOUT_NDESC;
+`else
+localparam SCH_NDESC      = DBD_NDESC;
+`endif
+
 // PAGES AND PAGE TABLE
 localparam SCH_LONG_PAGES = 4;     // pages of an N = 6144 codeword
 localparam SCH_PIDX_W     = 2;     // position in a page list
 localparam SCH_PWORD_W    = 5;     // word inside a page
 localparam SCH_PT_AW      = DBD_DESC_W + SCH_PIDX_W;
-localparam SCH_PT_DEPTH   = DBD_NDESC * SCH_LONG_PAGES;
+localparam SCH_PT_DEPTH   = SCH_NDESC * SCH_LONG_PAGES;
 localparam SCH_USED_W     = DBD_PAGE_W;
 
 // LOWEST-BIT SEARCH over pages, free descriptors and pending descriptors

@@ -112,12 +112,12 @@ module dbd_sch_adm (
   reg     [   DBD_NPAGE-1:0] page_used;
   reg     [  SCH_USED_W-1:0] free_count;  // free pages not yet reserved
   reg     [  SCH_USED_W-1:0] used                                       [ 0:DBD_NVNO-1];
-  reg     [   DBD_NDESC-1:0] desc_busy;
-  reg     [   DBD_VNO_W-1:0] desc_vno                                   [0:DBD_NDESC-1];
-  reg     [   DBD_NDESC-1:0] desc_long;
-  reg     [  DBD_CODE_W-1:0] desc_code                                  [0:DBD_NDESC-1];
-  reg     [   DBD_NDESC-1:0] pend;
-  reg     [SCH_REASON_W-1:0] pend_reason                                [0:DBD_NDESC-1];
+  reg     [   SCH_NDESC-1:0] desc_busy;
+  reg     [   DBD_VNO_W-1:0] desc_vno                                   [0:SCH_NDESC-1];
+  reg     [   SCH_NDESC-1:0] desc_long;
+  reg     [  DBD_CODE_W-1:0] desc_code                                  [0:SCH_NDESC-1];
+  reg     [   SCH_NDESC-1:0] pend;
+  reg     [SCH_REASON_W-1:0] pend_reason                                [0:SCH_NDESC-1];
 
   assign dmp_end_vno = desc_vno[dmp_end_desc];
 
@@ -165,7 +165,7 @@ module dbd_sch_adm (
   reg  [DBD_DESC_W-1:0] desc_pick;
   reg                   desc_any;
   wire [ DBD_NPAGE-1:0] page_used_next;
-  wire [ DBD_NDESC-1:0] desc_busy_next;
+  wire [ SCH_NDESC-1:0] desc_busy_next;
   wire [DBD_PAGE_W-1:0] page_pick_next;
   wire [DBD_DESC_W-1:0] desc_pick_next;
   wire                  desc_any_next;
@@ -175,7 +175,16 @@ module dbd_sch_adm (
   assign {page_any_next, page_pick_next} = lowest_set(
       {{(SCH_SEARCH_N - DBD_NPAGE) {1'b0}}, ~page_used_next}
   );
-  assign {desc_any_next, desc_pick_next} = lowest_set(~desc_busy_next);
+  // Descriptor bitmaps are zero-extended to the search width, which stays at full size in a
+  // layout run with fewer descriptors because the page search needs it.
+  reg [SCH_SEARCH_N-1:0] desc_free_bits;
+
+  always @(*) begin
+    desc_free_bits = {SCH_SEARCH_N{1'b0}};
+    desc_free_bits[SCH_NDESC-1:0] = ~desc_busy_next;
+  end
+
+  assign {desc_any_next, desc_pick_next} = lowest_set(desc_free_bits);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,11 +322,18 @@ module dbd_sch_adm (
   reg                     free_clear;  // page table data of a freed page this clock
   reg  [  DBD_DESC_W-1:0] pend_pick;
   reg                     pend_any;
-  wire [   DBD_NDESC-1:0] pend_next;
+  wire [   SCH_NDESC-1:0] pend_next;
   wire [  DBD_DESC_W-1:0] pend_pick_next;
   wire                    pend_any_next;
 
-  assign {pend_any_next, pend_pick_next} = lowest_set(pend_next);
+  reg  [SCH_SEARCH_N-1:0] pend_bits;
+
+  always @(*) begin
+    pend_bits = {SCH_SEARCH_N{1'b0}};
+    pend_bits[SCH_NDESC-1:0] = pend_next;
+  end
+
+  assign {pend_any_next, pend_pick_next} = lowest_set(pend_bits);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,20 +412,20 @@ module dbd_sch_adm (
   wire end_abort = dmp_end_valid && (dmp_end_code == DBD_END_ABORT);
   wire end_flush = dmp_end_valid && (dmp_end_code == DBD_END_DONE) && !cfg_vno_en[dmp_end_vno];
 
-  wire [DBD_NDESC-1:0] desc_one = {{(DBD_NDESC - 1) {1'b0}}, 1'b1};
-  wire [DBD_NDESC-1:0] pend_clear = free_start ? (desc_one << pend_pick) : {DBD_NDESC{1'b0}};
-  wire [DBD_NDESC-1:0] pend_set =
-      (adm_denied ? (desc_one << desc_pick) : {DBD_NDESC{1'b0}}) |
-      ((end_abort || end_flush) ? (desc_one << dmp_end_desc) : {DBD_NDESC{1'b0}}) |
-      (done_flush_valid ? (desc_one << done_flush_desc) : {DBD_NDESC{1'b0}}) |
-      (queue_flush_valid ? (desc_one << queue_flush_desc) : {DBD_NDESC{1'b0}}) |
-      (out_rel_valid ? (desc_one << out_rel_desc) : {DBD_NDESC{1'b0}});
+  wire [SCH_NDESC-1:0] desc_one = {{(SCH_NDESC - 1) {1'b0}}, 1'b1};
+  wire [SCH_NDESC-1:0] pend_clear = free_start ? (desc_one << pend_pick) : {SCH_NDESC{1'b0}};
+  wire [SCH_NDESC-1:0] pend_set =
+      (adm_denied ? (desc_one << desc_pick) : {SCH_NDESC{1'b0}}) |
+      ((end_abort || end_flush) ? (desc_one << dmp_end_desc) : {SCH_NDESC{1'b0}}) |
+      (done_flush_valid ? (desc_one << done_flush_desc) : {SCH_NDESC{1'b0}}) |
+      (queue_flush_valid ? (desc_one << queue_flush_desc) : {SCH_NDESC{1'b0}}) |
+      (out_rel_valid ? (desc_one << out_rel_desc) : {SCH_NDESC{1'b0}});
 
   assign pend_next = (pend & ~pend_clear) | pend_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend <= {DBD_NDESC{1'b0}};
+      pend <= {SCH_NDESC{1'b0}};
     end else begin
       pend <= pend_next;
     end
@@ -427,16 +443,16 @@ module dbd_sch_adm (
   // DESCRIPTORS
   // The descriptor of a withdrawn grant goes straight back, because the refusal that follows
   // takes a descriptor of its own.
-  wire [DBD_NDESC-1:0] desc_release =
-      ((free_state == SCH_FREE_END) ? (desc_one << free_desc) : {DBD_NDESC{1'b0}}) |
-      (alloc_cut ? (desc_one << req_desc) : {DBD_NDESC{1'b0}});
-  wire [DBD_NDESC-1:0] desc_take = adm_decide ? (desc_one << desc_pick) : {DBD_NDESC{1'b0}};
+  wire [SCH_NDESC-1:0] desc_release =
+      ((free_state == SCH_FREE_END) ? (desc_one << free_desc) : {SCH_NDESC{1'b0}}) |
+      (alloc_cut ? (desc_one << req_desc) : {SCH_NDESC{1'b0}});
+  wire [SCH_NDESC-1:0] desc_take = adm_decide ? (desc_one << desc_pick) : {SCH_NDESC{1'b0}};
 
   assign desc_busy_next = (desc_busy & ~desc_release) | desc_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_busy <= {DBD_NDESC{1'b0}};
+      desc_busy <= {SCH_NDESC{1'b0}};
     end else begin
       desc_busy <= desc_busy_next;
     end

@@ -146,7 +146,7 @@ module dbd_sch_drr (
   reg     [DBD_DESC_W-1:0] rec_read_desc;  // completion read address
 
   dbd_ram_1r1w #(
-      .DEPTH(DBD_NDESC),
+      .DEPTH(SCH_NDESC),
       .WIDTH(SCH_META_W),
       .AW   (DBD_DESC_W)
   ) u_meta (
@@ -160,7 +160,7 @@ module dbd_sch_drr (
   );
 
   dbd_ram_1r1w #(
-      .DEPTH(DBD_NDESC),
+      .DEPTH(SCH_NDESC),
       .WIDTH(DBD_ESNO_W),
       .AW   (DBD_DESC_W)
   ) u_esno (

@@ -37,7 +37,7 @@ module dbd_sch_fifo (
   integer                  i;
 
   // LISTS
-  reg     [DBD_DESC_W-1:0] next_desc[0:DBD_NDESC-1];
+  reg     [DBD_DESC_W-1:0] next_desc[0:SCH_NDESC-1];
   reg     [DBD_DESC_W-1:0] head     [ 0:DBD_NVNO-1];
   reg     [DBD_DESC_W-1:0] tail     [ 0:DBD_NVNO-1];
   reg     [  DBD_DESC_W:0] count    [ 0:DBD_NVNO-1];
