@@ -62,9 +62,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rot.v" -match "*'bumped_q'*"
 
 // DMP
 // The full-queue flags are read by the bound checker only.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp.v" -match "*'end_pending'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp_stage.v" -match "*'end_pending'*"
 // The projection keeps the rounded middle bits of the sum.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp_demap.v" -match "*'proj_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp_proj.v" -match "*'proj_sum'*"
 // The fixed shift drops the low bits of the metric difference.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmp/dbd_dmp_demap.v" -match "*'diff'*"
 // The rounding bits below the LLR step are dropped.

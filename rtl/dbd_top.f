@@ -55,7 +55,10 @@ rtl/trk/dbd_trk_est.v
 rtl/trk/dbd_trk_rot.v
 rtl/trk/dbd_trk.v
 rtl/dmp/dbd_dmp_ring_rom.v
+rtl/dmp/dbd_dmp_proj.v
+rtl/dmp/dbd_dmp_metric.v
 rtl/dmp/dbd_dmp_demap.v
+rtl/dmp/dbd_dmp_stage.v
 rtl/dmp/dbd_dmp.v
 rtl/sch/dbd_sch_port.v
 rtl/sch/dbd_sch_adm.v

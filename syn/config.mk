@@ -20,6 +20,12 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
 # sch: 32 of the 128 descriptors, so the descriptor flop arrays shrink and the metadata RAM stays in macros.
 LAYOUT_DEFINES_sch = -D DBD_LAYOUT_NDESC=32
+# dmp: its demapper datapath alone is past 40,000 cells and has no size of its own, so the unit is
+# laid out as its four parts, each at full size.
+LAYOUT_LIST_dmp_stage = dmp
+LAYOUT_LIST_dmp_proj = dmp
+LAYOUT_LIST_dmp_metric = dmp
+LAYOUT_LIST_dmp_demap = dmp
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -129,7 +129,7 @@ module dbd_dmp_sva (
 
 endmodule
 
-bind dbd_dmp dbd_dmp_sva u_dmp_sva (
+bind dbd_dmp_stage dbd_dmp_sva u_dmp_sva (
     .clk(clk),
     .rst_n(rst_n),
     .trk_seg_valid(trk_seg_valid),
