@@ -43,6 +43,14 @@ export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 LAYOUT_DEFINES_ldpc = -D DBD_LAYOUT_LDPC_LANES=8
 # out: per-VNO rings, statistics and registers are the bulk, so two VNOs and two carriers.
 LAYOUT_DEFINES_out = -D DBD_LAYOUT_NVNO=2 -D DBD_LAYOUT_NCAR=2
+# sch: 32 of the 128 descriptors, so the descriptor flop arrays shrink and the metadata RAM stays in macros.
+LAYOUT_DEFINES_sch = -D DBD_LAYOUT_NDESC=32
+# dmp: its demapper datapath alone is past 40,000 cells and has no size of its own, so the unit is
+# laid out as its four parts, each at full size.
+LAYOUT_LIST_dmp_stage = dmp
+LAYOUT_LIST_dmp_proj = dmp
+LAYOUT_LIST_dmp_metric = dmp
+LAYOUT_LIST_dmp_demap = dmp
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
