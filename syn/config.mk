@@ -20,6 +20,11 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
 LAYOUT_UNITS = hdr btp
+# det: the correlator and the interpolator are each near the limit alone, so det is laid out
+# as its engines, the acquisition engine with two carriers and a correlator for L0 = 32.
+LAYOUT_LIST_det_acq = det
+LAYOUT_DEFINES_det_acq = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_DET_TAPS=31
+LAYOUT_LIST_det_interp = det
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

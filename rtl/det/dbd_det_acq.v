@@ -49,6 +49,9 @@ module dbd_det_acq (
   localparam ST_DRAIN = 3'd5;
   localparam ST_RESULT = 3'd6;
   localparam DRAIN_CLOCKS = 4'd13;  // correlator latency after the last sample fed
+  localparam UW_TAPS = DBD_UW_MAX - 1;  // coefficients of the longest UW
+  localparam PORT_CARS = 1 << DBD_CAR_W;
+  localparam CAR_IDX_W = (DBD_NCAR > 4) ? 3 : (DBD_NCAR > 2) ? 2 : 1;  // index of the carrier arrays
 
   integer c;
   integer k;
@@ -102,13 +105,16 @@ module dbd_det_acq (
   reg [DBD_CNT_W-1:0] prep_s0[0:DBD_NCAR-1];
   reg [DBD_CNT_W-1:0] prep_s1[0:DBD_NCAR-1];
 
+  wire [DBD_NCAR*4-1:0] marks_valid = mark_valid[DBD_NCAR*4-1:0];
+  wire [DBD_NCAR*4-1:0] marks_missed = mark_missed[DBD_NCAR*4-1:0];
+
   genvar gp;
   generate
     for (gp = 0; gp < DBD_NCAR; gp = gp + 1) begin : g_prep
-      localparam [DBD_CAR_W-1:0] CAR = gp;
+      localparam [CAR_IDX_W-1:0] CAR = gp;
       wire [DBD_SFN_W-1:0] head_sfn = head_entry[gp*DET_WENTRY_W+DET_WE_SFN+:DBD_SFN_W];
-      wire [DBD_CAR_W+DBD_SFN_W-1:0] mark_index = {CAR, head_sfn};
-      wire head_missed = mark_missed[mark_index];
+      wire [CAR_IDX_W+DBD_SFN_W-1:0] mark_index = {CAR, head_sfn};
+      wire head_missed = marks_missed[mark_index];
       wire [DET_OFS_W-1:0] fdelay = {
         {(DET_OFS_W - DET_FDELAY_W) {1'b0}}, cfg_car_fdelay[gp*DET_FDELAY_W+:DET_FDELAY_W]
       };
@@ -140,7 +146,7 @@ module dbd_det_acq (
           prep_missed[gp] <= 1'b0;
         end else begin
           prep_go[gp] <= head_valid[gp] && !prep_valid[gp] && !prep_go[gp]
-                      && (mark_valid[mark_index] || head_missed || !cfg_car_en[gp]);
+                      && (marks_valid[mark_index] || head_missed || !cfg_car_en[gp]);
           go_missed[gp] <= head_missed;
           if (prep_go[gp]) begin
             prep_missed[gp] <= go_missed[gp];
@@ -178,7 +184,7 @@ module dbd_det_acq (
     end else begin
       prep_valid <= prep_valid | prep_go;
       if (pop_valid) begin
-        prep_valid[pop_car] <= 1'b0;
+        prep_valid[pop_car[CAR_IDX_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -221,22 +227,26 @@ module dbd_det_acq (
   reg [ DBD_NCAR-1:0] lost_r;
   reg                 pop_d;
   reg [          2:0] state;
-  reg [DBD_CAR_W-1:0] rr_last;
+  reg [CAR_IDX_W-1:0] rr_last;
   reg [DBD_CAR_W-1:0] pick;
   reg                 pick_any;
-  reg [DBD_CAR_W-1:0] pick_try;
+  reg [CAR_IDX_W-1:0] pick_try;
 
+  // The search counts modulo the carrier count, so a build with fewer carriers never picks a
+  // carrier that does not exist.
   always @(*) begin
     pick     = {DBD_CAR_W{1'b0}};
     pick_any = 1'b0;
     for (k = 1; k <= DBD_NCAR; k = k + 1) begin
-      pick_try = rr_last + k[DBD_CAR_W-1:0];
+      pick_try = rr_last + k[CAR_IDX_W-1:0];
       if (!pick_any && ready_r[pick_try]) begin
-        pick     = pick_try;
-        pick_any = 1'b1;
+        pick[CAR_IDX_W-1:0] = pick_try;
+        pick_any            = 1'b1;
       end
     end
   end
+
+  wire [CAR_IDX_W-1:0] pick_index = pick[CAR_IDX_W-1:0];
 
   // The readiness is registered, so it lags the carrier state by a clock. A start therefore
   // waits two clocks after a pop, until the popped head no longer counts as ready.
@@ -279,19 +289,19 @@ module dbd_det_acq (
   reg [DBD_CNT_W-1:0] w_s1;
   reg [DBD_L0_W-1:0] w_l0;
   reg [DBD_WIN_W-1:0] w_win;
-  reg [2*DET_TAPS-1:0] coef_m;
-  reg [DET_TAPS-1:0] coef_en;
+  reg [2*UW_TAPS-1:0] coef_m;
+  reg [UW_TAPS-1:0] coef_en;
 
   // DIFFERENTIAL UW
-  wire [DET_UW_BITS-1:0] pick_uw = uw_of[uwsel_of[pick]];
-  wire [DBD_L0_W-1:0] pick_l0 = l0_of[pick];
-  reg [2*DET_TAPS-1:0] pick_m;
-  reg [DET_TAPS-1:0] pick_en;
+  wire [DET_UW_BITS-1:0] pick_uw = uw_of[uwsel_of[pick_index]];
+  wire [DBD_L0_W-1:0] pick_l0 = l0_of[pick_index];
+  reg [2*UW_TAPS-1:0] pick_m;
+  reg [UW_TAPS-1:0] pick_en;
   reg [1:0] ph_now;
   reg [1:0] ph_prev;
 
   always @(*) begin
-    for (kt = 1; kt <= DET_TAPS; kt = kt + 1) begin
+    for (kt = 1; kt <= UW_TAPS; kt = kt + 1) begin
       ph_now              = {pick_uw[2*kt+1], pick_uw[2*kt+1] ^ pick_uw[2*kt]};
       ph_prev             = {pick_uw[2*kt-1], pick_uw[2*kt-1] ^ pick_uw[2*kt-2]};
       pick_m[2*(kt-1)+:2] = ph_now - ph_prev;
@@ -302,12 +312,12 @@ module dbd_det_acq (
   always @(posedge clk) begin
     if (start_window) begin
       w_car   <= pick;
-      w_entry <= entry_of[pick];
-      w_p0    <= prep_p0[pick];
-      w_s0    <= prep_s0[pick];
-      w_s1    <= prep_s1[pick];
+      w_entry <= entry_of[pick_index];
+      w_p0    <= prep_p0[pick_index];
+      w_s0    <= prep_s0[pick_index];
+      w_s1    <= prep_s1[pick_index];
       w_l0    <= pick_l0;
-      w_win   <= win_of[pick];
+      w_win   <= win_of[pick_index];
       coef_m  <= pick_m;
       coef_en <= pick_en;
     end
@@ -367,7 +377,7 @@ module dbd_det_acq (
       fifo_wr    <= 1'b0;
       fifo_count <= 2'd0;
       lane       <= 2'd3;
-      rd_word    <= prep_s1[pick][DBD_CNT_W-1:2];
+      rd_word    <= prep_s1[pick_index][DBD_CNT_W-1:2];
     end else begin
       rd_pending <= acq_req && acq_gnt;
       if (acq_req && acq_gnt) begin
@@ -572,14 +582,14 @@ module dbd_det_acq (
   // AGE OF THE LAST BURST END
   // E(c) is dropped once its word is overwritten, long before s0 - E(c) can wrap. One carrier
   // per clock is checked, so each within 8 clocks.
-  reg [DBD_CAR_W-1:0] age_car;
+  reg [CAR_IDX_W-1:0] age_car;
   wire [DET_WIDX_W-1:0] age_gap = nw_of[age_car] - last_end[age_car][DBD_CNT_W-1:2];
   wire age_out = !age_gap[DET_WIDX_W-1]
               && age_gap > {{(DET_WIDX_W - DET_RSIZE_W) {1'b0}}, rsize_of[age_car]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_car <= {DBD_CAR_W{1'b0}};
+      age_car <= {CAR_IDX_W{1'b0}};
     end else begin
       age_car <= age_car + 1'b1;
     end
@@ -588,7 +598,7 @@ module dbd_det_acq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state          <= ST_IDLE;
-      rr_last        <= {DBD_CAR_W{1'b0}};
+      rr_last        <= {CAR_IDX_W{1'b0}};
       pop_valid      <= 1'b0;
       pop_car        <= {DBD_CAR_W{1'b0}};
       slot_write     <= 1'b0;
@@ -613,17 +623,17 @@ module dbd_det_acq (
       case (state)
         ST_IDLE: begin
           if (start_window) begin
-            rr_last <= pick;
-            evt_vno <= entry_of[pick][DET_WE_VNO+:DBD_VNO_W];
-            if (!cfg_car_en[pick] || prep_missed[pick]) begin
+            rr_last <= pick_index;
+            evt_vno <= entry_of[pick_index][DET_WE_VNO+:DBD_VNO_W];
+            if (!cfg_car_en[pick] || prep_missed[pick_index]) begin
               evt_code <= DBD_EVT_CAR_DISABLED;
               evt_req  <= 1'b1;
               state    <= ST_RESULT;
-            end else if (conflict_r[pick]) begin
+            end else if (conflict_r[pick_index]) begin
               evt_code <= DBD_EVT_PLAN_CONFLICT;
               evt_req  <= 1'b1;
               state    <= ST_RESULT;
-            end else if (lost_r[pick]) begin
+            end else if (lost_r[pick_index]) begin
               evt_code <= DBD_EVT_OVERRUN;
               evt_req  <= 1'b1;
               state    <= ST_RESULT;
@@ -697,8 +707,8 @@ module dbd_det_acq (
             state     <= ST_IDLE;
             if (evt_code == DBD_EVT_DETECT) begin
               slot_write            <= 1'b1;
-              last_end_valid[w_car] <= 1'b1;
-              last_end[w_car]       <= n_det + {24'd0, w_l0, 1'b0};
+              last_end_valid[w_car[CAR_IDX_W-1:0]] <= 1'b1;
+              last_end[w_car[CAR_IDX_W-1:0]]       <= n_det + {24'd0, w_l0, 1'b0};
             end
           end
         end
@@ -717,5 +727,35 @@ module dbd_det_acq (
     slot_timing <= timing;
     slot_pos    <= pos0;
   end
+
+
+  // CARRIERS LEFT OUT
+  // A layout build with fewer carriers ignores the fields of the missing ones and drives their
+  // one-hot bits low.
+  generate
+    if (DBD_NCAR < PORT_CARS) begin : g_left_out
+      localparam MISSING = PORT_CARS - DBD_NCAR;
+
+      assign acq_hot[4*PORT_CARS-1:4*DBD_NCAR] = {(4 * MISSING) {1'b0}};
+
+      wire unused_missing = &{
+        1'b0,
+        cfg_car_en[PORT_CARS-1:DBD_NCAR],
+        cfg_car_uwsel[PORT_CARS*DBD_UWSEL_W-1:DBD_NCAR*DBD_UWSEL_W],
+        cfg_car_l0[PORT_CARS*DBD_L0_W-1:DBD_NCAR*DBD_L0_W],
+        cfg_car_win[PORT_CARS*DBD_WIN_W-1:DBD_NCAR*DBD_WIN_W],
+        cfg_car_fdelay[PORT_CARS*DET_FDELAY_W-1:DBD_NCAR*DET_FDELAY_W],
+        cfg_car_rsize[PORT_CARS*DET_RSIZE_W-1:DBD_NCAR*DET_RSIZE_W],
+        head_valid[PORT_CARS-1:DBD_NCAR],
+        head_entry[PORT_CARS*DET_WENTRY_W-1:DBD_NCAR*DET_WENTRY_W],
+        mark_valid[PORT_CARS*4-1:DBD_NCAR*4],
+        mark_count[PORT_CARS*4*DBD_CNT_W-1:DBD_NCAR*4*DBD_CNT_W],
+        mark_missed[PORT_CARS*4-1:DBD_NCAR*4],
+        buf_nw[PORT_CARS*DET_WIDX_W-1:DBD_NCAR*DET_WIDX_W],
+        buf_filled[PORT_CARS-1:DBD_NCAR],
+        slot_full[PORT_CARS-1:DBD_NCAR]
+      };
+    end
+  endgenerate
 
 endmodule

@@ -27,8 +27,8 @@ module dbd_det_corr (
   localparam A_W = 18;
   localparam G1_W = DET_D_W + 2;
   localparam G2_W = DET_D_W + 4;
-  localparam NG1 = 24;
-  localparam NG2 = 6;
+  localparam NG1 = (DET_TAPS + 1) / 4;
+  localparam NG2 = NG1 / 4;
   localparam SQ_W = 2 * DET_C_W;
   localparam STAGES = 15;
 
@@ -303,6 +303,19 @@ module dbd_det_corr (
     end
   endfunction
 
+  reg signed [DET_C_W-1:0] corr_re_sum;
+  reg signed [DET_C_W-1:0] corr_im_sum;
+  integer k4;
+
+  always @(*) begin
+    corr_re_sum = {DET_C_W{1'b0}};
+    corr_im_sum = {DET_C_W{1'b0}};
+    for (k4 = 0; k4 < NG2; k4 = k4 + 1) begin
+      corr_re_sum = corr_re_sum + ext_grp2(grp2_re[k4]);
+      corr_im_sum = corr_im_sum + ext_grp2(grp2_im[k4]);
+    end
+  end
+
   always @(posedge clk) begin
     for (k2 = 0; k2 < NG1; k2 = k2 + 1) begin
       grp1_re[k2] <= ext_term(
@@ -344,32 +357,8 @@ module dbd_det_corr (
           grp1_im[4*k2+3]
       );
     end
-    corr_re <= ext_grp2(
-        grp2_re[0]
-    ) + ext_grp2(
-        grp2_re[1]
-    ) + ext_grp2(
-        grp2_re[2]
-    ) + ext_grp2(
-        grp2_re[3]
-    ) + ext_grp2(
-        grp2_re[4]
-    ) + ext_grp2(
-        grp2_re[5]
-    );
-    corr_im <= ext_grp2(
-        grp2_im[0]
-    ) + ext_grp2(
-        grp2_im[1]
-    ) + ext_grp2(
-        grp2_im[2]
-    ) + ext_grp2(
-        grp2_im[3]
-    ) + ext_grp2(
-        grp2_im[4]
-    ) + ext_grp2(
-        grp2_im[5]
-    );
+    corr_re <= corr_re_sum;
+    corr_im <= corr_im_sum;
     power_s4 <= power_new;
   end
 
@@ -541,6 +530,16 @@ module dbd_det_corr (
 
   wire pass_d = e12_hi_gt || (e12_hi_eq && e12_lo_ge);
   wire [DET_G_W-1:0] metric_d = e12_g;
+
+  // TAPS LEFT OUT
+  // A layout build with a shorter correlator does not read the coefficients of the missing taps.
+  localparam PORT_TAPS = DBD_UW_MAX - 1;
+
+  generate
+    if (DET_TAPS < PORT_TAPS) begin : g_left_out
+      wire unused_coef = &{1'b0, coef_m[2*PORT_TAPS-1:2*DET_TAPS], coef_en[PORT_TAPS-1:DET_TAPS]};
+    end
+  endgenerate
 
   // PIPELINE CONTROL
   always @(posedge clk or negedge rst_n) begin

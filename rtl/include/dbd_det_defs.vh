@@ -22,8 +22,14 @@ localparam DET_WE_MCMASK  = 54;
 localparam DET_WE_SFN     = 62;
 
 // CORRELATOR
+// A layout run may build a shorter correlator, set from syn/config.mk. The tap count must be
+// one less than a multiple of 16, which the adder tree groups by 4 and then by 4 again.
+`ifdef DBD_LAYOUT_DET_TAPS
+localparam DET_TAPS       = `DBD_LAYOUT_DET_TAPS;
+`else
 localparam DET_TAPS       = 95;    // k = 1 .. 95
-localparam DET_DLINE      = 191;   // d(n) .. d(n+190)
+`endif
+localparam DET_DLINE      = 2 * DET_TAPS + 1;  // d(n) .. d(n+190)
 localparam DET_D_W        = 18;
 localparam DET_D_SHIFT    = 14;
 localparam DET_D_MAX      = 131071;
