@@ -20,11 +20,19 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
 LAYOUT_UNITS = hdr btp
-# det: the correlator and the interpolator are each near the limit alone, so det is laid out
-# as its engines, the acquisition engine with two carriers and a correlator for L0 = 32.
+# det: each shared engine is near or past the limit alone, so det is laid out module by module.
+# det_acq: two carriers and a correlator for L0 = 32.
 LAYOUT_LIST_det_acq = det
 LAYOUT_DEFINES_det_acq = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_DET_TAPS=31
+# det_interp: the on-time point only, because the mid-point is the same circuit.
 LAYOUT_LIST_det_interp = det
+LAYOUT_DEFINES_det_interp = -D DBD_LAYOUT_DET_POINTS=1
+# The per-carrier modules at full size.
+LAYOUT_LIST_det_samp = det
+LAYOUT_LIST_det_ctx = det
+LAYOUT_LIST_det_gardner = det
+LAYOUT_LIST_det_buf = det
+LAYOUT_LIST_det_winq = det
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -283,6 +283,7 @@ module dbd_det_acq (
 
   // WINDOW REGISTERS
   reg [DBD_CAR_W-1:0] w_car;
+  wire [CAR_IDX_W-1:0] w_index = w_car[CAR_IDX_W-1:0];
   reg [DET_WENTRY_W-1:0] w_entry;
   reg [DBD_CNT_W-1:0] w_p0;
   reg [DBD_CNT_W-1:0] w_s0;
@@ -706,9 +707,9 @@ module dbd_det_acq (
             pop_car   <= w_car;
             state     <= ST_IDLE;
             if (evt_code == DBD_EVT_DETECT) begin
-              slot_write            <= 1'b1;
-              last_end_valid[w_car[CAR_IDX_W-1:0]] <= 1'b1;
-              last_end[w_car[CAR_IDX_W-1:0]]       <= n_det + {24'd0, w_l0, 1'b0};
+              slot_write              <= 1'b1;
+              last_end_valid[w_index] <= 1'b1;
+              last_end[w_index]       <= n_det + {24'd0, w_l0, 1'b0};
             end
           end
         end

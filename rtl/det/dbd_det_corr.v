@@ -357,8 +357,8 @@ module dbd_det_corr (
           grp1_im[4*k2+3]
       );
     end
-    corr_re <= corr_re_sum;
-    corr_im <= corr_im_sum;
+    corr_re  <= corr_re_sum;
+    corr_im  <= corr_im_sum;
     power_s4 <= power_new;
   end
 

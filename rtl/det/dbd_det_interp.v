@@ -40,8 +40,6 @@ module dbd_det_interp (
   // s = 1..4, the mid-point s = 0..3. Each product takes two clocks.
   wire signed [PROD_W-1:0] prod_yi [0:NTAP-1];
   wire signed [PROD_W-1:0] prod_yq [0:NTAP-1];
-  wire signed [PROD_W-1:0] prod_hi [0:NTAP-1];
-  wire signed [PROD_W-1:0] prod_hq [0:NTAP-1];
   reg                      m_valid;
   reg                      a_valid;
 
@@ -52,10 +50,6 @@ module dbd_det_interp (
       wire signed [DBD_SAMP_W-1:0] on_i = $signed(in_samples[(gt+1)*DET_SAMPLE_W+:DBD_SAMP_W]);
       wire signed [DBD_SAMP_W-1:0] on_q = $signed(
           in_samples[(gt+1)*DET_SAMPLE_W+DBD_SAMP_W+:DBD_SAMP_W]
-      );
-      wire signed [DBD_SAMP_W-1:0] mid_i = $signed(in_samples[gt*DET_SAMPLE_W+:DBD_SAMP_W]);
-      wire signed [DBD_SAMP_W-1:0] mid_q = $signed(
-          in_samples[gt*DET_SAMPLE_W+DBD_SAMP_W+:DBD_SAMP_W]
       );
 
       dbd_mult #(
@@ -77,26 +71,6 @@ module dbd_det_interp (
           .b      (on_q),
           .product(prod_yq[gt])
       );
-
-      dbd_mult #(
-          .A_W(DET_COEF_W),
-          .B_W(DBD_SAMP_W)
-      ) u_mult_hi (
-          .clk    (clk),
-          .a      (weight),
-          .b      (mid_i),
-          .product(prod_hi[gt])
-      );
-
-      dbd_mult #(
-          .A_W(DET_COEF_W),
-          .B_W(DBD_SAMP_W)
-      ) u_mult_hq (
-          .clk    (clk),
-          .a      (weight),
-          .b      (mid_q),
-          .product(prod_hq[gt])
-      );
     end
   endgenerate
 
@@ -112,15 +86,11 @@ module dbd_det_interp (
 
   reg signed [ACC_W-1:0] acc_yi;
   reg signed [ACC_W-1:0] acc_yq;
-  reg signed [ACC_W-1:0] acc_hi;
-  reg signed [ACC_W-1:0] acc_hq;
   reg                    b_valid;
 
   always @(posedge clk) begin
     acc_yi <= ext(prod_yi[0]) + ext(prod_yi[1]) + ext(prod_yi[2]) + ext(prod_yi[3]) + HALF;
     acc_yq <= ext(prod_yq[0]) + ext(prod_yq[1]) + ext(prod_yq[2]) + ext(prod_yq[3]) + HALF;
-    acc_hi <= ext(prod_hi[0]) + ext(prod_hi[1]) + ext(prod_hi[2]) + ext(prod_hi[3]) + HALF;
-    acc_hq <= ext(prod_hq[0]) + ext(prod_hq[1]) + ext(prod_hq[2]) + ext(prod_hq[3]) + HALF;
   end
 
   // ROUND AND SATURATE
@@ -158,8 +128,60 @@ module dbd_det_interp (
   always @(posedge clk) begin
     out_y_i <= round_sat(acc_yi);
     out_y_q <= round_sat(acc_yq);
-    out_h_i <= round_sat(acc_hi);
-    out_h_q <= round_sat(acc_hq);
   end
+
+  // MID-POINT
+  // The same products, sum and rounding as the on-time point, on the samples one earlier. A
+  // layout build may leave it out, and its outputs are then zero.
+  generate
+    if (DET_POINTS > 1) begin : g_mid
+      wire signed [PROD_W-1:0] prod_hi[0:NTAP-1];
+      wire signed [PROD_W-1:0] prod_hq[0:NTAP-1];
+      reg signed  [ ACC_W-1:0] acc_hi;
+      reg signed  [ ACC_W-1:0] acc_hq;
+
+      for (gt = 0; gt < NTAP; gt = gt + 1) begin : g_mid_tap
+        wire signed [DET_COEF_W-1:0] weight = $signed(coef[gt*DET_COEF_W+:DET_COEF_W]);
+        wire signed [DBD_SAMP_W-1:0] mid_i = $signed(in_samples[gt*DET_SAMPLE_W+:DBD_SAMP_W]);
+        wire signed [DBD_SAMP_W-1:0] mid_q = $signed(
+            in_samples[gt*DET_SAMPLE_W+DBD_SAMP_W+:DBD_SAMP_W]
+        );
+
+        dbd_mult #(
+            .A_W(DET_COEF_W),
+            .B_W(DBD_SAMP_W)
+        ) u_mult_hi (
+            .clk    (clk),
+            .a      (weight),
+            .b      (mid_i),
+            .product(prod_hi[gt])
+        );
+
+        dbd_mult #(
+            .A_W(DET_COEF_W),
+            .B_W(DBD_SAMP_W)
+        ) u_mult_hq (
+            .clk    (clk),
+            .a      (weight),
+            .b      (mid_q),
+            .product(prod_hq[gt])
+        );
+      end
+
+      always @(posedge clk) begin
+        acc_hi  <= ext(prod_hi[0]) + ext(prod_hi[1]) + ext(prod_hi[2]) + ext(prod_hi[3]) + HALF;
+        acc_hq  <= ext(prod_hq[0]) + ext(prod_hq[1]) + ext(prod_hq[2]) + ext(prod_hq[3]) + HALF;
+        out_h_i <= round_sat(acc_hi);
+        out_h_q <= round_sat(acc_hq);
+      end
+    end else begin : g_no_mid
+      wire unused_first = &{1'b0, in_samples[DET_SAMPLE_W-1:0]};
+
+      always @(posedge clk) begin
+        out_h_i <= {DBD_SAMP_W{1'b0}};
+        out_h_q <= {DBD_SAMP_W{1'b0}};
+      end
+    end
+  endgenerate
 
 endmodule

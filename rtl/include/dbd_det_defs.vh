@@ -47,6 +47,12 @@ localparam DET_FRAC_W     = 16;
 localparam DET_MU_W       = 6;
 localparam DET_COEF_W     = 16;    // Q1.14
 localparam DET_COEF_FRAC  = 14;
+// A layout run may build the interpolator's on-time point alone, set from syn/config.mk.
+`ifdef DBD_LAYOUT_DET_POINTS
+localparam DET_POINTS     = `DBD_LAYOUT_DET_POINTS;
+`else
+localparam DET_POINTS     = 2;     // on-time and mid-point
+`endif
 localparam DET_ERR_SHIFT  = 8;
 localparam DET_ERR_W      = 26;
 localparam DET_V_W        = 17;    // -2^15 .. 2^15
