@@ -21,7 +21,7 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
 LAYOUT_UNITS = hdr btp
 # det: each shared engine is near or past the limit alone, so det is laid out module by module.
-# det_acq: two carriers and a correlator for L0 = 32.
+# det_acq: two carriers and a correlator for L0 = 32, which is still past the limit.
 LAYOUT_LIST_det_acq = det
 LAYOUT_DEFINES_det_acq = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_DET_TAPS=31
 # det_interp: the on-time point only, because the mid-point is the same circuit.
