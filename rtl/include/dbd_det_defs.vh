@@ -22,8 +22,14 @@ localparam DET_WE_MCMASK  = 54;
 localparam DET_WE_SFN     = 62;
 
 // CORRELATOR
+// A layout run may build a shorter correlator, set from syn/config.mk. The tap count must be
+// one less than a multiple of 16, which the adder tree groups by 4 and then by 4 again.
+`ifdef DBD_LAYOUT_DET_TAPS
+localparam DET_TAPS       = `DBD_LAYOUT_DET_TAPS;
+`else
 localparam DET_TAPS       = 95;    // k = 1 .. 95
-localparam DET_DLINE      = 191;   // d(n) .. d(n+190)
+`endif
+localparam DET_DLINE      = 2 * DET_TAPS + 1;  // d(n) .. d(n+190)
 localparam DET_D_W        = 18;
 localparam DET_D_SHIFT    = 14;
 localparam DET_D_MAX      = 131071;
@@ -41,6 +47,12 @@ localparam DET_FRAC_W     = 16;
 localparam DET_MU_W       = 6;
 localparam DET_COEF_W     = 16;    // Q1.14
 localparam DET_COEF_FRAC  = 14;
+// A layout run may build the interpolator's on-time point alone, set from syn/config.mk.
+`ifdef DBD_LAYOUT_DET_POINTS
+localparam DET_POINTS     = `DBD_LAYOUT_DET_POINTS;
+`else
+localparam DET_POINTS     = 2;     // on-time and mid-point
+`endif
 localparam DET_ERR_SHIFT  = 8;
 localparam DET_ERR_W      = 26;
 localparam DET_V_W        = 17;    // -2^15 .. 2^15
