@@ -74,7 +74,7 @@ A multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in 
      - 2
    * - btp
      - due time, start times clocks per symbol
-     - 24 x 24 as two 24 x 12 partial products, 50-bit sum
+     - 24 x 24 as three 24 x 8 partial products, 50-bit sum
      - 2
    * - det
      - correlator products ii, qq, qi, iq

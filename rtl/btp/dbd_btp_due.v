@@ -18,8 +18,8 @@ module dbd_btp_due (
   `include "dbd_defs.vh"
   `include "dbd_btp_defs.vh"
 
-  localparam HALF_W = BTP_CPS_W / 2;
-  localparam PART_W = DBD_START_W + HALF_W;
+  localparam THIRD_W = BTP_CPS_W / 3;
+  localparam PART_W = DBD_START_W + THIRD_W;
   localparam SUM_W = BTP_PROD_W + 2;  // product, rounding and signed offset
 
   // ENTRY REGISTER
@@ -59,16 +59,20 @@ module dbd_btp_due (
 
   wire [BTP_CPS_W-1:0] ent_cps = car_cps[ent_car];
   wire [BTP_DUEOFS_W-1:0] ent_ofs = car_ofs[ent_car];
-  wire [PART_W-1:0] start_wide = {{HALF_W{1'b0}}, ent_start};
-  wire [PART_W-1:0] cps_lo_wide = {{DBD_START_W{1'b0}}, ent_cps[HALF_W-1:0]};
-  wire [PART_W-1:0] cps_hi_wide = {{DBD_START_W{1'b0}}, ent_cps[BTP_CPS_W-1:HALF_W]};
+  // The clocks-per-symbol factor is cut in three, because the carrier select sits in front of
+  // the products and a 24 by 12 product after it missed the clock in layout.
+  wire [PART_W-1:0] start_wide = {{THIRD_W{1'b0}}, ent_start};
+  wire [PART_W-1:0] cps_low_wide = {{DBD_START_W{1'b0}}, ent_cps[0+:THIRD_W]};
+  wire [PART_W-1:0] cps_mid_wide = {{DBD_START_W{1'b0}}, ent_cps[THIRD_W+:THIRD_W]};
+  wire [PART_W-1:0] cps_high_wide = {{DBD_START_W{1'b0}}, ent_cps[2*THIRD_W+:THIRD_W]};
 
   reg mul_valid;
   reg [DBD_VNO_W-1:0] mul_vno;
   reg [DBD_SLOT_W-1:0] mul_slot;
   reg [BTP_ENTRY_W-1:0] mul_entry;
-  reg [PART_W-1:0] mul_lo;
-  reg [PART_W-1:0] mul_hi;
+  reg [PART_W-1:0] mul_low;
+  reg [PART_W-1:0] mul_mid;
+  reg [PART_W-1:0] mul_high;
   reg [BTP_DUEOFS_W-1:0] mul_ofs;
 
   always @(posedge clk or negedge rst_n) begin
@@ -83,17 +87,21 @@ module dbd_btp_due (
     mul_vno   <= ent_vno;
     mul_slot  <= ent_slot;
     mul_entry <= ent_entry;
-    mul_lo    <= start_wide * cps_lo_wide;
-    mul_hi    <= start_wide * cps_hi_wide;
+    mul_low   <= start_wide * cps_low_wide;
+    mul_mid   <= start_wide * cps_mid_wide;
+    mul_high  <= start_wide * cps_high_wide;
     mul_ofs   <= ent_ofs;
   end
 
   // SUM, ROUND AND OFFSET
   // The offset is added at 2^14 below the rounding shift, which gives the same result as
   // adding it after the shift and saves one stage.
-  wire signed [SUM_W-1:0] sum_lo = $signed({{(SUM_W - PART_W) {1'b0}}, mul_lo});
-  wire signed [SUM_W-1:0] sum_hi = $signed(
-      {{(SUM_W - PART_W - HALF_W) {1'b0}}, mul_hi, {HALF_W{1'b0}}}
+  wire signed [SUM_W-1:0] sum_low = $signed({{(SUM_W - PART_W) {1'b0}}, mul_low});
+  wire signed [SUM_W-1:0] sum_mid = $signed(
+      {{(SUM_W - PART_W - THIRD_W) {1'b0}}, mul_mid, {THIRD_W{1'b0}}}
+  );
+  wire signed [SUM_W-1:0] sum_high = $signed(
+      {{(SUM_W - PART_W - 2 * THIRD_W) {1'b0}}, mul_high, {(2 * THIRD_W) {1'b0}}}
   );
   wire signed [SUM_W-1:0] sum_ofs = $signed(
       {
@@ -103,7 +111,7 @@ module dbd_btp_due (
       }
   );
   wire signed [SUM_W-1:0] sum_half = $signed({{(SUM_W - 1) {1'b0}}, 1'b1}) <<< (BTP_CPS_FRAC - 1);
-  wire signed [SUM_W-1:0] sum_total = sum_lo + sum_hi + sum_ofs + sum_half;
+  wire signed [SUM_W-1:0] sum_total = sum_low + sum_mid + sum_high + sum_ofs + sum_half;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
