@@ -230,3 +230,13 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - The issuing carrier's context is selected by the one-hot issue vector, AND-OR per carrier, so the encoded pick drives only the issue registers. Results are unchanged.
      - ``make synth`` (det); every ``unit det`` seed; top-level ``one_carrier_qpsk`` and ``mixed_rates``
+   * - DR-44
+     - The ldpc layout at 8 lanes had +0.02 ns after clock-tree synthesis on the path from the matrix macro's read data (9.1 ns from the clock at the slow corner) through the edge-position and last-layer compares to the next fetch address.
+     - minor
+     - Both compares are registered one clock ahead, so the read data only gates the wrap to the next address. Decoder clocks per codeword are unchanged.
+     - every ``unit ldpc`` seed; ``backend throughput`` (542.6 clocks per codeword); checker properties ``a_fetch_pos_full`` and ``a_fetch_layer_final``
+   * - DR-45
+     - The btp layout had -0.32 ns at the slow corner after global routing, from the entry register through the carrier select of clocks per symbol into a 24 by 12 partial product.
+     - serious
+     - The product is formed from three 24 by 8 parts and summed in the next stage as before, so the due times are unchanged.
+     - every ``unit btp`` seed, bit-exact to the model; ``make pnr UNIT=btp``
