@@ -87,4 +87,27 @@ module dbd_ddc (
     end
   endgenerate
 
+  // SLOTS LEFT OUT
+  // A layout build with fewer carriers drives the outputs of the missing slots low.
+  localparam PORT_SLOTS = 1 << DBD_CAR_W;
+
+  generate
+    if (DBD_NCAR < PORT_SLOTS) begin : g_left_out
+      localparam MISSING = PORT_SLOTS - DBD_NCAR;
+
+      assign ddc_mf_valid[PORT_SLOTS-1:DBD_NCAR] = {MISSING{1'b0}};
+      assign ddc_mf_i[PORT_SLOTS*DBD_SAMP_W-1:DBD_NCAR*DBD_SAMP_W] = {(MISSING * DBD_SAMP_W) {1'b0}};
+      assign ddc_mf_q[PORT_SLOTS*DBD_SAMP_W-1:DBD_NCAR*DBD_SAMP_W] = {(MISSING * DBD_SAMP_W) {1'b0}};
+      assign ddc_mf_sf[PORT_SLOTS-1:DBD_NCAR] = {MISSING{1'b0}};
+      assign ddc_mf_sfn[PORT_SLOTS*DBD_SFN_W-1:DBD_NCAR*DBD_SFN_W] = {(MISSING * DBD_SFN_W) {1'b0}};
+
+      wire unused_missing_cfg = &{
+        1'b0,
+        cfg_car_en[PORT_SLOTS-1:DBD_NCAR],
+        cfg_car_decim[PORT_SLOTS*DDC_DECIM_W-1:DBD_NCAR*DDC_DECIM_W],
+        cfg_car_nco[PORT_SLOTS*DDC_PHASE_W-1:DBD_NCAR*DDC_PHASE_W]
+      };
+    end
+  endgenerate
+
 endmodule

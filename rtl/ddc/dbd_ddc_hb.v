@@ -72,6 +72,7 @@ module dbd_ddc_hb (
   endfunction
 
   // EFFECTIVE STAGE COUNT
+  // In a layout build with fewer stages, a decimation beyond them gives no output.
   wire [DDC_DECIM_W-1:0] stages = (car_decim == {DDC_DECIM_W{1'b0}}) ? 3'd1 : car_decim;
   wire [DDC_DECIM_W-1:0] last_stage = stages - 3'd1;
 
@@ -162,8 +163,11 @@ module dbd_ddc_hb (
   end
 
   // STAGE SELECT, LOWEST PENDING FIRST
+  localparam INDEX_W = (DDC_NSTAGE > 4) ? 3 : (DDC_NSTAGE > 2) ? 2 : 1;  // stage array index
+
   reg                       select_valid;
   reg     [DDC_STAGE_W-1:0] select_stage;
+  wire    [    INDEX_W-1:0] select_index = select_stage[INDEX_W-1:0];
 
   integer                   s2;
   always @(*) begin
@@ -189,7 +193,7 @@ module dbd_ddc_hb (
   always @(*) begin
     pending_next = pending;
     if (select_valid) begin
-      pending_next[select_stage] = 1'b0;
+      pending_next[select_index] = 1'b0;
     end
     for (s3 = 0; s3 < DDC_NSTAGE; s3 = s3 + 1) begin
       odd_shift[s3]  = stage_in_valid[s3] && odd_next[s3];
@@ -432,14 +436,14 @@ module dbd_ddc_hb (
       x1_mark  <= 1'b0;
     end else begin
       x1_valid <= select_valid && car_en && en_q;
-      x1_mark  <= pend_mark[select_stage];
+      x1_mark  <= pend_mark[select_index];
     end
   end
 
   integer j4;
   always @(posedge clk) begin
     x1_stage <= select_stage;
-    x1_sfn <= pend_sfn[select_stage];
+    x1_sfn <= pend_sfn[select_index];
     x1_center_i <= $signed(read_center_i);
     x1_center_q <= $signed(read_center_q);
     for (j4 = 0; j4 < DDC_NPAIR; j4 = j4 + 1) begin

@@ -10,7 +10,13 @@ localparam DDC_MIX_SHIFT  = 13;    // mixer result to 1/4 LSB units
 
 // HALFBAND CHAIN
 localparam DDC_DECIM_W    = 3;
-localparam DDC_NSTAGE     = 7;
+// A layout run may build fewer stages into each engine, set from syn/config.mk. The
+// decimation field and the stage index keep their full widths.
+`ifdef DBD_LAYOUT_DDC_NSTAGE
+localparam DDC_NSTAGE     = `DBD_LAYOUT_DDC_NSTAGE;
+`else
+localparam DDC_NSTAGE     = 7;     // halfband stages per engine
+`endif
 localparam DDC_STAGE_W    = 3;     // stage index
 localparam DDC_DATA_W     = 20;    // stage data, 2 fraction bits
 localparam DDC_PAIR_W     = 21;    // symmetric pre-add
