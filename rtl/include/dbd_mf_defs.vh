@@ -10,6 +10,7 @@ localparam MF_CAL_DEPTH   = 64;
 localparam MF_CAL_AW      = 6;
 localparam MF_CAL_W       = 4;     // {en, carrier}
 localparam MF_CAL_EN_BIT  = 3;
+localparam MF_INDEX_W     = (DBD_NCAR > 4) ? 3 : (DBD_NCAR > 2) ? 2 : 1;  // carrier array index
 localparam MF_SLOT_COPIES = 7;     // registered carrier copies, one per state bank
 localparam MF_COPY_CTRL   = 0;     // due, pops, phase and state update
 localparam MF_COPY_HEAD0  = 1;
@@ -30,9 +31,15 @@ localparam MF_HORNER_W    = 21;    // a and b of the Horner chain
 localparam MF_FAR_SHIFT   = 16;
 
 // RRC
+// A layout run may build a shorter filter, set from syn/config.mk. Every product lane and
+// line lane is the same at any length.
+`ifdef DBD_LAYOUT_MF_RRC_TAPS
+localparam MF_RRC_TAPS    = `DBD_LAYOUT_MF_RRC_TAPS;
+`else
 localparam MF_RRC_TAPS    = 33;
-localparam MF_RRC_HALF    = 16;    // centre tap index
-localparam MF_RRC_STORE   = 32;    // samples kept per carrier, one line lane each
+`endif
+localparam MF_RRC_HALF    = (MF_RRC_TAPS - 1) / 2;  // centre tap index
+localparam MF_RRC_STORE   = MF_RRC_TAPS - 1;  // samples kept per carrier, one line lane each
 localparam MF_COEF_W      = 16;
 localparam MF_PAIR_W      = 17;
 localparam MF_RRC_PROD_W  = 33;

@@ -45,12 +45,13 @@ module dbd_mf (
   wire                                slot_en;
   wire [MF_SLOT_COPIES*DBD_CAR_W-1:0] slot_copy;
   wire [               DBD_CAR_W-1:0] slot_car = slot_copy[MF_COPY_CTRL*DBD_CAR_W+:DBD_CAR_W];
-  wire [               DBD_CAR_W-1:0] car_head0 = slot_copy[MF_COPY_HEAD0*DBD_CAR_W+:DBD_CAR_W];
-  wire [               DBD_CAR_W-1:0] car_head1 = slot_copy[MF_COPY_HEAD1*DBD_CAR_W+:DBD_CAR_W];
-  wire [               DBD_CAR_W-1:0] car_hist_i = slot_copy[MF_COPY_HIST_I*DBD_CAR_W+:DBD_CAR_W];
-  wire [               DBD_CAR_W-1:0] car_hist_q = slot_copy[MF_COPY_HIST_Q*DBD_CAR_W+:DBD_CAR_W];
-  wire [               DBD_CAR_W-1:0] car_phase = slot_copy[MF_COPY_PHASE*DBD_CAR_W+:DBD_CAR_W];
-  wire [               DBD_CAR_W-1:0] car_word = slot_copy[MF_COPY_WORD*DBD_CAR_W+:DBD_CAR_W];
+  wire [              MF_INDEX_W-1:0] slot_index = slot_car[MF_INDEX_W-1:0];
+  wire [              MF_INDEX_W-1:0] car_head0 = slot_copy[MF_COPY_HEAD0*DBD_CAR_W+:MF_INDEX_W];
+  wire [              MF_INDEX_W-1:0] car_head1 = slot_copy[MF_COPY_HEAD1*DBD_CAR_W+:MF_INDEX_W];
+  wire [              MF_INDEX_W-1:0] car_hist_i = slot_copy[MF_COPY_HIST_I*DBD_CAR_W+:MF_INDEX_W];
+  wire [              MF_INDEX_W-1:0] car_hist_q = slot_copy[MF_COPY_HIST_Q*DBD_CAR_W+:MF_INDEX_W];
+  wire [              MF_INDEX_W-1:0] car_phase = slot_copy[MF_COPY_PHASE*DBD_CAR_W+:MF_INDEX_W];
+  wire [              MF_INDEX_W-1:0] car_word = slot_copy[MF_COPY_WORD*DBD_CAR_W+:MF_INDEX_W];
 
   dbd_mf_calendar u_calendar (
       .clk         (clk),
@@ -101,10 +102,10 @@ module dbd_mf (
   reg [DBD_SAMP_W-1:0] hist_q[0:4*DBD_NCAR-1];
 
   // SLOT DECISION
-  wire [1:0] need = need_q[slot_car];
+  wire [1:0] need = need_q[slot_index];
   wire [ENTRY_W-1:0] first = head0[car_head0];
   wire [ENTRY_W-1:0] second = head1[car_head1];
-  wire due = slot_en && cfg_car_en[slot_car] && (fifo_count[slot_car] >= {3'd0, need});
+  wire due = slot_en && cfg_car_en[slot_car] && (fifo_count[slot_index] >= {3'd0, need});
 
   // PER-CARRIER SETTINGS
   wire [MF_STEP_W-1:0] car_step[0:DBD_NCAR-1];
@@ -153,12 +154,12 @@ module dbd_mf (
   reg [DBD_NCAR-1:0] phase_odd;  // the next output of the carrier is odd
   reg [DBD_NCAR-1:0] phase_fresh;  // no output yet in this epoch
   reg high_valid;
-  reg [DBD_CAR_W:0] high_index;
+  reg [MF_INDEX_W:0] high_index;
   reg high_carry;
   reg [HALF_W-1:0] high_step;
 
-  wire [DBD_CAR_W:0] phase_index = {car_word, phase_odd[car_word]};
-  wire [DBD_CAR_W:0] other_index = {car_word, !phase_odd[car_word]};
+  wire [MF_INDEX_W:0] phase_index = {car_word, phase_odd[car_word]};
+  wire [MF_INDEX_W:0] other_index = {car_word, !phase_odd[car_word]};
   wire [MF_STEP_W-1:0] phase_now = phase_word[phase_index];
   wire [MF_STEP_W-1:0] step_twice = {step[MF_STEP_W-2:0], 1'b0};
   wire [HALF_W:0] low_sum = {1'b0, phase_now[HALF_W-1:0]} + {1'b0, step_twice[HALF_W-1:0]};
@@ -192,7 +193,7 @@ module dbd_mf (
       phase_odd   <= {DBD_NCAR{1'b0}};
       phase_fresh <= {DBD_NCAR{1'b1}};
       high_valid  <= 1'b0;
-      high_index  <= {(DBD_CAR_W + 1) {1'b0}};
+      high_index  <= {(MF_INDEX_W + 1) {1'b0}};
       high_carry  <= 1'b0;
       high_step   <= {HALF_W{1'b0}};
     end else begin
@@ -208,10 +209,10 @@ module dbd_mf (
           phase_fresh[w]    <= 1'b1;
           need_q[w]         <= NEED_START;
         end else begin
-          if (high_valid && high_index == {w[DBD_CAR_W-1:0], 1'b0}) begin
+          if (high_valid && high_index == {w[MF_INDEX_W-1:0], 1'b0}) begin
             phase_word[2*w][MF_STEP_W-1:HALF_W] <= high_sum;
           end
-          if (high_valid && high_index == {w[DBD_CAR_W-1:0], 1'b1}) begin
+          if (high_valid && high_index == {w[MF_INDEX_W-1:0], 1'b1}) begin
             phase_word[2*w+1][MF_STEP_W-1:HALF_W] <= high_sum;
           end
           if (due && slot_car == w[DBD_CAR_W-1:0]) begin
@@ -239,35 +240,35 @@ module dbd_mf (
   reg [DBD_SFN_W-1:0] next_sfn;
 
   always @(*) begin
-    next_i[0] = hist_i[4*car_hist_i];
-    next_i[1] = hist_i[4*car_hist_i+1];
-    next_i[2] = hist_i[4*car_hist_i+2];
-    next_i[3] = hist_i[4*car_hist_i+3];
-    next_q[0] = hist_q[4*car_hist_q];
-    next_q[1] = hist_q[4*car_hist_q+1];
-    next_q[2] = hist_q[4*car_hist_q+2];
-    next_q[3] = hist_q[4*car_hist_q+3];
+    next_i[0] = hist_i[{car_hist_i, 2'd0}];
+    next_i[1] = hist_i[{car_hist_i, 2'd1}];
+    next_i[2] = hist_i[{car_hist_i, 2'd2}];
+    next_i[3] = hist_i[{car_hist_i, 2'd3}];
+    next_q[0] = hist_q[{car_hist_q, 2'd0}];
+    next_q[1] = hist_q[{car_hist_q, 2'd1}];
+    next_q[2] = hist_q[{car_hist_q, 2'd2}];
+    next_q[3] = hist_q[{car_hist_q, 2'd3}];
     next_mark = 1'b0;
     next_sfn  = first[SFN_LSB+:DBD_SFN_W];
     case (need)
       2'd1: begin
-        next_i[3] = hist_i[4*car_hist_i+2];
-        next_i[2] = hist_i[4*car_hist_i+1];
-        next_i[1] = hist_i[4*car_hist_i];
+        next_i[3] = hist_i[{car_hist_i, 2'd2}];
+        next_i[2] = hist_i[{car_hist_i, 2'd1}];
+        next_i[1] = hist_i[{car_hist_i, 2'd0}];
         next_i[0] = first[0+:DBD_SAMP_W];
-        next_q[3] = hist_q[4*car_hist_q+2];
-        next_q[2] = hist_q[4*car_hist_q+1];
-        next_q[1] = hist_q[4*car_hist_q];
+        next_q[3] = hist_q[{car_hist_q, 2'd2}];
+        next_q[2] = hist_q[{car_hist_q, 2'd1}];
+        next_q[1] = hist_q[{car_hist_q, 2'd0}];
         next_q[0] = first[DBD_SAMP_W+:DBD_SAMP_W];
         next_mark = first[SF_BIT];
       end
       2'd2: begin
-        next_i[3] = hist_i[4*car_hist_i+1];
-        next_i[2] = hist_i[4*car_hist_i];
+        next_i[3] = hist_i[{car_hist_i, 2'd1}];
+        next_i[2] = hist_i[{car_hist_i, 2'd0}];
         next_i[1] = first[0+:DBD_SAMP_W];
         next_i[0] = second[0+:DBD_SAMP_W];
-        next_q[3] = hist_q[4*car_hist_q+1];
-        next_q[2] = hist_q[4*car_hist_q];
+        next_q[3] = hist_q[{car_hist_q, 2'd1}];
+        next_q[2] = hist_q[{car_hist_q, 2'd0}];
         next_q[1] = first[DBD_SAMP_W+:DBD_SAMP_W];
         next_q[0] = second[DBD_SAMP_W+:DBD_SAMP_W];
         next_mark = first[SF_BIT] || second[SF_BIT];
@@ -412,6 +413,7 @@ module dbd_mf (
   // OUTPUT COUNTS AND MARKS
   reg [DBD_CNT_W-1:0] out_count[0:DBD_NCAR-1];
   wire last_valid = stage_valid[LAST_STAGE] && cfg_car_en[stage_car[LAST_STAGE]];
+  wire [MF_INDEX_W-1:0] last_index = stage_car[LAST_STAGE][MF_INDEX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,10 +437,34 @@ module dbd_mf (
       mf_sf    <= last_valid && stage_mark[LAST_STAGE];
       if (last_valid) begin
         mf_car   <= stage_car[LAST_STAGE];
-        mf_count <= out_count[stage_car[LAST_STAGE]] + 1'b1;
+        mf_count <= out_count[last_index] + 1'b1;
         mf_sfn   <= stage_sfn[LAST_STAGE];
       end
     end
   end
+
+  // CARRIERS LEFT OUT
+  // A layout build with fewer carriers indexes its arrays with the low bits of the carrier,
+  // which the calendar keeps below the carrier count, and drives the flags of the missing
+  // carriers low.
+  localparam PORT_CARRIERS = 1 << DBD_CAR_W;
+
+  generate
+    if (DBD_NCAR < PORT_CARRIERS) begin : g_left_out
+      assign mf_ovf[PORT_CARRIERS-1:DBD_NCAR] = {(PORT_CARRIERS - DBD_NCAR) {1'b0}};
+
+      wire unused_missing = &{
+        1'b0,
+        slot_copy,
+        ddc_mf_valid[PORT_CARRIERS-1:DBD_NCAR],
+        ddc_mf_i[PORT_CARRIERS*DBD_SAMP_W-1:DBD_NCAR*DBD_SAMP_W],
+        ddc_mf_q[PORT_CARRIERS*DBD_SAMP_W-1:DBD_NCAR*DBD_SAMP_W],
+        ddc_mf_sf[PORT_CARRIERS-1:DBD_NCAR],
+        ddc_mf_sfn[PORT_CARRIERS*DBD_SFN_W-1:DBD_NCAR*DBD_SFN_W],
+        cfg_car_rolloff[PORT_CARRIERS*2-1:DBD_NCAR*2],
+        cfg_car_mfstep[PORT_CARRIERS*MF_STEP_W-1:DBD_NCAR*MF_STEP_W]
+      };
+    end
+  endgenerate
 
 endmodule

@@ -28,6 +28,20 @@ module dbd_mf_calendar (
     end
   end
 
+  // MISSING CARRIERS
+  // A layout build with fewer carriers takes an entry that names a missing carrier as idle,
+  // so no carrier array is indexed out of range.
+  wire [MF_CAL_W-1:0] slot_entry;
+
+  generate
+    if (DBD_NCAR < (1 << DBD_CAR_W)) begin : g_missing
+      wire present = (entry[slot_q][DBD_CAR_W-1:0] < DBD_NCAR[DBD_CAR_W-1:0]);
+      assign slot_entry = present ? entry[slot_q] : {MF_CAL_W{1'b0}};
+    end else begin : g_all
+      assign slot_entry = entry[slot_q];
+    end
+  endgenerate
+
   // SLOT REGISTERS
   // The entry is registered and governs the following clock. The carrier is held in
   // several copies because each copy selects a wide bank of per-carrier state.
@@ -35,7 +49,7 @@ module dbd_mf_calendar (
     if (!rst_n) begin
       slot_en <= 1'b0;
     end else begin
-      slot_en <= entry[slot_q][MF_CAL_EN_BIT];
+      slot_en <= slot_entry[MF_CAL_EN_BIT];
     end
   end
 
@@ -49,7 +63,7 @@ module dbd_mf_calendar (
         if (!rst_n) begin
           slot_car[copy*DBD_CAR_W+:DBD_CAR_W] <= {DBD_CAR_W{1'b0}};
         end else begin
-          slot_car[copy*DBD_CAR_W+:DBD_CAR_W] <= entry[slot_q][DBD_CAR_W-1:0];
+          slot_car[copy*DBD_CAR_W+:DBD_CAR_W] <= slot_entry[DBD_CAR_W-1:0];
         end
       end
     end

@@ -20,6 +20,8 @@ module dbd_mf_rrc (
   localparam NCOEF = MF_RRC_HALF + 1;
   localparam GROUP = 5;  // products per first-level sum
   localparam NGROUP = (NCOEF + GROUP - 1) / GROUP;
+  localparam ROM_COEFS = 17;  // taps 0 to 16 of the generated table
+  localparam ROM_FIRST = ROM_COEFS - NCOEF;  // a shorter layout build takes the centre taps
   localparam signed [MF_RRC_ACC_W-MF_RRC_SHIFT-1:0] OUT_MAX = {
     {(MF_RRC_ACC_W - MF_RRC_SHIFT - DBD_SAMP_W + 1) {1'b0}}, {(DBD_SAMP_W - 1) {1'b1}}
   };
@@ -91,23 +93,24 @@ module dbd_mf_rrc (
   generate
     for (m = 0; m < LANES; m = m + 1) begin : g_lane
       wire [DBD_CAR_W-1:0] lane_car = line_car[m*DBD_CAR_W+:DBD_CAR_W];
+      wire [MF_INDEX_W-1:0] lane_index = lane_car[MF_INDEX_W-1:0];
       wire [LANE_W-1:0] lane_ram;
       wire [LANE_W-1:0] lane_write = new_line[m*LANE_W+:LANE_W];
       reg [LANE_W-1:0] lane_bypass;
       wire use_bypass = bypass_valid[m] && (bypass_car[m*DBD_CAR_W+:DBD_CAR_W] == lane_car);
-      wire use_zero = !use_bypass && fresh[lane_car];
+      wire use_zero = !use_bypass && fresh[lane_index];
 
       dbd_ram_1r1w #(
           .DEPTH(DBD_NCAR),
           .WIDTH(LANE_W),
-          .AW   (DBD_CAR_W)
+          .AW   (MF_INDEX_W)
       ) u_line (
           .clk      (clk),
           .ram_re   (read_valid[m]),
-          .ram_raddr(read_car[m*DBD_CAR_W+:DBD_CAR_W]),
+          .ram_raddr(read_car[m*DBD_CAR_W+:MF_INDEX_W]),
           .ram_rdata(lane_ram),
           .ram_we   (line_valid[m]),
-          .ram_waddr(lane_car),
+          .ram_waddr(lane_index),
           .ram_wdata(lane_write)
       );
 
@@ -157,8 +160,8 @@ module dbd_mf_rrc (
   // COEFFICIENTS
   // The set is registered beside the pre-add, so the roll-off select does not reach into
   // every multiplier.
-  wire [NCOEF*MF_COEF_W-1:0] coef_next;
-  reg  [NCOEF*MF_COEF_W-1:0] coef;
+  wire [ROM_COEFS*MF_COEF_W-1:0] coef_next;
+  reg [NCOEF*MF_COEF_W-1:0] coef;
 
   dbd_mf_rrc_rom u_rom (
       .rolloff(rolloff),
@@ -166,8 +169,14 @@ module dbd_mf_rrc (
   );
 
   always @(posedge clk) begin
-    coef <= coef_next;
+    coef <= coef_next[ROM_FIRST*MF_COEF_W+:NCOEF*MF_COEF_W];
   end
+
+  generate
+    if (ROM_FIRST > 0) begin : g_outer_taps
+      wire unused_outer = &{1'b0, coef_next[ROM_FIRST*MF_COEF_W-1:0]};
+    end
+  endgenerate
 
   // PRODUCTS, TWO STAGES
   wire signed [MF_RRC_PROD_W-1:0] prod_i[0:NCOEF-1];
