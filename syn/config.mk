@@ -18,6 +18,17 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # default stays full size. LAYOUT_DEFINES_<unit> overrides sizes of the include files (the
 # DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
+# ddc holds 8 identical slots, and one slot with 2 of its 7 stages is still 40,050 cells, so
+# the mixer and the halfband engine of one slot are laid out alone, the engine with 2 stages.
+LAYOUT_LIST_ddc_mixer = ddc
+LAYOUT_LIST_ddc_hb = ddc
+LAYOUT_DEFINES_ddc_hb = -D DBD_LAYOUT_DDC_NSTAGE=2
+# mf is 217,273 cells even at 2 carriers, nearly all in the multipliers of its shared engines,
+# so one Farrow interpolator is laid out alone, and the RRC filter at 2 carriers and 9 taps.
+LAYOUT_LIST_mf_farrow = mf
+LAYOUT_LIST_mf_rrc = mf
+LAYOUT_DEFINES_mf_rrc = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_MF_RRC_TAPS=9
+
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
