@@ -20,6 +20,7 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
 LAYOUT_UNITS = hdr btp
+
 # lre and trk: their shared engines alone are past 40,000 cells (the lre estimator engine
 # synthesizes to 55,755 cells even with 2 of its 8 lanes), so their sub-units are laid out one
 # by one at full size. The CORDIC at the top of trk is the same module as the one inside
@@ -33,24 +34,30 @@ LAYOUT_LIST_lre_derot = lre
 LAYOUT_LIST_lre_cordic = lre
 LAYOUT_LIST_lre_lane = lre
 LAYOUT_LIST_lre_conj_mult = lre
+
 # ABC's speed script buffers the wide arithmetic of lre and trk until buffers are over half of
 # the cells (107,725 of 203,617 in lre), so their runs map for area and leave buffering and
 # sizing to the timing repair of the flow.
 ABC_AREA_UNITS = trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
+
 # ldpc: the 64 lanes and their rotators are the bulk, so 8 lanes (two lane groups) with the full code limits.
 LAYOUT_DEFINES_ldpc = -D DBD_LAYOUT_LDPC_LANES=8
+
 # out: per-VNO rings, statistics and registers are the bulk, so two VNOs and two carriers.
 LAYOUT_DEFINES_out = -D DBD_LAYOUT_NVNO=2 -D DBD_LAYOUT_NCAR=2
+
 # sch: 32 of the 128 descriptors, so the descriptor flop arrays shrink and the metadata RAM stays in macros.
 LAYOUT_DEFINES_sch = -D DBD_LAYOUT_NDESC=32
+
 # dmp: its demapper datapath alone is past 40,000 cells and has no size of its own, so the unit is
 # laid out as its four parts, each at full size.
 LAYOUT_LIST_dmp_stage = dmp
 LAYOUT_LIST_dmp_proj = dmp
 LAYOUT_LIST_dmp_metric = dmp
 LAYOUT_LIST_dmp_demap = dmp
+
 # det: each shared engine is near or past the limit alone, so det is laid out module by module.
 # det_acq: two carriers and a correlator for L0 = 32, which is still past the limit.
 LAYOUT_LIST_det_acq = det
@@ -64,16 +71,19 @@ LAYOUT_LIST_det_ctx = det
 LAYOUT_LIST_det_gardner = det
 LAYOUT_LIST_det_buf = det
 LAYOUT_LIST_det_winq = det
+
 # ddc holds 8 identical slots, and one slot with 2 of its 7 stages is still 40,050 cells, so
 # the mixer and the halfband engine of one slot are laid out alone, the engine with 2 stages.
 LAYOUT_LIST_ddc_mixer = ddc
 LAYOUT_LIST_ddc_hb = ddc
 LAYOUT_DEFINES_ddc_hb = -D DBD_LAYOUT_DDC_NSTAGE=2
+
 # mf is 217,273 cells even at 2 carriers, nearly all in the multipliers of its shared engines,
 # so one Farrow interpolator is laid out alone, and the RRC filter at 2 carriers and 9 taps.
 LAYOUT_LIST_mf_farrow = mf
 LAYOUT_LIST_mf_rrc = mf
 LAYOUT_DEFINES_mf_rrc = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_MF_RRC_TAPS=9
+
 
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang

@@ -100,24 +100,24 @@ Other measured figures:
 | lre estimate at L0 = 96, and replay wait under a full symbol stream | `make test` (`unit lre full_stream`) | 580 clocks (budget 600); replay wait at most 193 clocks, queue peak 193 of 256 |
 | Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset | `make test` (`top random_north_sea`, `top random_monsoon`) | 150 of 201 and 146 of 199 bursts give bit-exact records, every other burst ends in an allowed drop; longest decoder wait 1,909 and 333 clocks |
 
-Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative. The block run was made on the RTL before the latest back-end, det and mf changes. Units marked with a second figure were synthesized again on the RTL of this release.
+Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth` on this revision. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative there.
 
 | Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in block (ns) | Hold (ns) |
 |---|---|---|---|---|---|---|---|
 | ddc | 654,959 | 0 | 7.92 | 0 | +4.03 | +4.26 | +0.24 |
-| mf | 296,034 | 0 | 3.52 | 0 | -0.65, +1.73 | -0.65 | +0.24 |
+| mf | 298,576 | 0 | 3.56 | 0 | +1.73 | +1.73 | +0.24 |
 | btp | 17,140 | 1 | 0.27 | 0.49 | +2.14 | +2.65 | -0.78 |
-| det | 398,245 | 3 | 4.86 | 1.25 | +0.45, +0.73 | +0.45 | -0.81 |
+| det | 400,014 | 3 | 4.94 | 1.25 | +0.73 | +0.73 | -0.81 |
 | lre | 187,794 | 2 | 2.28 | 0.19 | +1.55 | +1.55 | -0.73 |
 | hdr | 22,203 | 1 | 0.39 | 0.10 | +2.27 | +6.20 | -0.76 |
 | trk | 187,888 | 2 | 2.38 | 0.53 | +0.45 | +0.45 | -0.65 |
 | dmp | 147,975 | 0 | 1.63 | 0 | +3.38 | +3.41 | +0.24 |
-| sch | 84,735 | 12 | 1.34 | 3.53 | -0.77, +0.03 | +1.50 | -0.79 |
-| ldpc | 155,117 | 74 | 2.33 | 5.39 | +0.61, +0.51 | +0.61 | -0.76 |
-| out | 115,729 | 7 | 1.67 | 0.67 | +1.97, +1.56 | +1.97 | -0.76 |
-| block | 2,267,972 | 102 | 28.59 | 12.15 | | -0.65 | -0.81 |
+| sch | 90,670 | 12 | 1.40 | 3.53 | +0.03 | +1.45 | -0.79 |
+| ldpc | 154,987 | 74 | 1.91 | 5.39 | +0.51 | +0.51 | -0.76 |
+| out | 118,332 | 7 | 1.67 | 0.67 | +1.55 | +1.55 | -0.76 |
+| block | 2,280,691 | 102 | 28.35 | 12.15 | | +0.45 | -0.81 |
 
-In the block run the only failing endpoints (128) were inside mf, from the calendar's carrier copy to the Farrow phase words, and the worst path between two units had +2.53 ns (the sch LLR buffer macro into the ldpc load register). The sch read-data path that failed its unit port budget by 0.77 ns is now registered in sch. The mf and det figures after the second comma are after their fixes (DR-42, DR-43).
+The block has no failing endpoint (total negative slack 0). Its worst path is inside trk (`u_rd.job_car` to `psum_lo`). The reports keep the ten worst paths per unit and all of them lie inside a unit, so every path between two units has at least the +0.45 ns of the unit where it ends. The RTL changed after this run in three places found by layout: the ldpc prefetch compares (DR-44, unit synthesis again gives +1.06 ns), the btp due-time product (DR-45) and the split of dmp into four modules. The layout size settings also touched ddc, mf, det, sch, out and ldpc, keeping every value at full size. Of these only ldpc was synthesized again.
 
 Two units have been taken through layout with `make pnr UNIT=x` (the stock OpenROAD flow, slow and fast corners, from `syn/config.mk` and `syn/constraint.sdc`), both on earlier revisions:
 
