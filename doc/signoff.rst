@@ -98,7 +98,7 @@ Results
 Every unit netlist of this revision passes ``make gl_reset`` inside the RTL top.
 ``make gl_test`` was run on the hdr and btp netlists and passes, with every record, counter and producer index compared with the model.
 The other nine units were not run through ``make gl_test``, because a Verilator build took about 40 minutes even for these two small netlists while the machine also ran layouts (a load average near 40 on 8 cores), and the larger units would take many hours.
-The whole block was not run in either target (see below).
+The whole block passes ``make gl_reset GL_BUFFERS=0``. It was not run through ``make gl_test`` (see below).
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
 .. list-table::
@@ -188,6 +188,12 @@ Memory is the peak resident size of the run, build times include the netlist wra
      - about 400 s
      - 158 s
      - 2.1 GB
+   * - ``make gl_reset GL_BUFFERS=0`` (whole block)
+     - top, 1,057,562 cells without buffers
+     - pass
+     - 1,382 s
+     - 1,327 s
+     - over 9 GB in the build (peak not recorded)
    * - ``make gl_test GL_UNIT=hdr``
      - hdr, 22,203 cells
      - pass, 455 checks, 8 AXI bursts
@@ -213,7 +219,7 @@ The build (``ivl``) holds the peak, and the simulation needs about a third of it
 
 Buffers are 54% of the cells of the units (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
 Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell, and the block linked without buffers (``scripts/gl_unbuffer.sh top``) has 1,057,562 cells, so it is expected to need about 10.5 GB.
-It has not been run yet. The block timing run of ``make synth`` held about 9 GB at the same time, and the build was expected to take over half an hour on the loaded machine.
+The run passes: the build held over 9 GB when last sampled and the simulation under 2 GB. The buffered block and ``make gl_test`` on the whole block have not been run. A Verilator build of a 17,000-cell unit netlist took about 40 minutes on the loaded machine, so the block build was not tried.
 
 We also measured the PDK cell models against leaner cell libraries on a generated netlist of 50,000 cells (flops, nand2, inv, mux2 and a21oi):
 

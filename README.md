@@ -27,6 +27,10 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 | dbd_ldpc | layered offset min-sum decoder, 64 lanes, one circulant per clock, early termination, CRC-16 |
 | dbd_out | APB4 registers, statistics, descriptor rings, AXI4 write manager, interrupts, AXI stop and idle |
 
+## Status
+
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The layout checks of `make pnr` are met by no unit yet and `one_carrier_qpsk` has not run on the whole-block netlist (Known issues).
+
 ## Features that work today
 
 - The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, bit-exact against the reference model on every bus between units (26 top-level scenarios in `dv/tests.txt`).
@@ -63,9 +67,10 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | the frequency and decoding targets on the model (outside CI, about 8 minutes) |
 | `make synth` | Yosys and OpenSTA per unit against the port budgets, then the whole block linked from the unit netlists and timed, at the slow corner (outside CI, about 80 minutes) |
-| `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top) |
+| `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
 | `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model (outside CI) |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit from `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
+| `make pnr_report` | the final figures of every run listed in `LAYOUT_UNITS` of `syn/config.mk` into the table of this README; fails on a missing report or figure (outside CI) |
 
 ## Results
 
@@ -79,8 +84,9 @@ Every figure names the target that produced it. The CI targets were run on clean
 | Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` had no hit and is now a listed hole with its reason (`dv/cover_holes.txt`) |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 1,133 s on 2 jobs (648 s on a quieter machine): the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults run on this revision: 23 killed (M32 now by the det stage-order checks), M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived; M12's proof script failed to read the correlator after det moved its products onto the shared multiplier, was fixed, and its row is a known issue until the proof is seen to finish |
-| Gate level, reset from X (hdr netlist in the RTL top) | `make gl_reset GL_UNIT=hdr` | pass, control outputs known in reset and 64 clocks after |
-| Gate level, `one_carrier_qpsk` (out netlist in the RTL top) | `make gl_test GL_UNIT=out` | pass, 325 checks (run on the out netlist before the latest out changes) |
+| Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the `make synth` run below: control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus) |
+| Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB |
+| Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
 
 | Requirement target | Target | Measured |
 |---|---|---|
@@ -119,20 +125,52 @@ Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering a
 
 The block has no failing endpoint (total negative slack 0). Its worst path is inside trk (`u_rd.job_car` to `psum_lo`). The reports keep the ten worst paths per unit and all of them lie inside a unit, so every path between two units has at least the +0.45 ns of the unit where it ends. The RTL changed after this run in three places found by layout: the ldpc prefetch compares (DR-44, unit synthesis again gives +1.06 ns), the btp due-time product (DR-45) and the split of dmp into four modules. The layout size settings also touched ddc, mf, det, sch, out and ldpc, keeping every value at full size. Of these only ldpc was synthesized again.
 
-Two units have been taken through layout with `make pnr UNIT=x` (the stock OpenROAD flow, slow and fast corners, from `syn/config.mk` and `syn/constraint.sdc`), both on earlier revisions:
+### Place and route
 
-| Unit | Router DRC | Worst setup slack (ns) | Worst hold slack (ns) |
-|---|---|---|---|
-| hdr | 0 | +0.62 | -0.01 (slow corner) |
-| btp | 0 | +0.28 | +0.18 |
+Every unit goes through the stock OpenROAD flow with `make pnr UNIT=x`, from `syn/config.mk` and `syn/constraint.sdc` (slow and fast corners, 80 MHz, separate minimum and maximum delays on every port). A unit under 40,000 cells runs whole. A larger unit runs at a reduced size or as its sub-units, set only in `syn/config.mk` (the `DBD_LAYOUT_` macros of the include files and the `LAYOUT_LIST_` lines), so the RTL default stays full size. A sub-unit run gives its ports the unit port budgets, which is pessimistic where a flop inside the unit drives the port.
 
-In btp the flow also reports clock-tree leaf buffers above the library's fan-out limit of 8 (up to 23), which is a clock-tree setting and not a timing failure.
+| Unit | Layout runs | Why they represent the full size |
+|---|---|---|
+| hdr, btp | whole unit | under 40,000 cells |
+| ddc | `ddc_hb`, the halfband engine of one slot with 2 of its 7 stages; `ddc_mixer`, the mixer of one slot | The 8 slots are identical. Each stage keeps its tap store and lane copies and the engine its full width. The 7-way stage read select becomes 2-way, so its full-size timing is from `make synth`. One slot with 2 stages is still 40,050 cells. |
+| mf | `mf_farrow`, one Farrow component; `mf_rrc`, 2 carriers and 9 taps | The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete. mf's control, calendar and input FIFOs are in no run and are timed by `make synth` only. mf is 217,273 cells even at 2 carriers. |
+| det | `det_interp` (on-time point only), `det_samp`, `det_ctx`, `det_gardner`, `det_buf`, `det_winq` at full size; `det_acq` at 2 carriers and 31 taps | The per-carrier modules run at full size. The interpolator's mid-point is the same circuit as its on-time point. The acquisition engine is still 122,077 cells in the flow's synthesis at its smallest setting and has no layout run. |
+| lre | `lre_derot`, `lre_cordic`, `lre_lane`, `lre_conj_mult`, each at full size | The estimator engine is 55,755 cells even with 2 of its 8 lanes, so its parts run alone. The unit top (preamble buffers, the forward queue and its two macros) has no run. |
+| trk | `trk_est`, `trk_rd`, `trk_rot`, `trk_wr`, each at full size | The shared CORDICs and multipliers are the bulk and have no size of their own. The unit top (symbol store and its two macros) has no run. |
+| dmp | `dmp_stage`, `dmp_proj`, `dmp_metric`, `dmp_demap`, the four modules of the unit, each at full size | Every path between the four modules starts and ends at a flop, so each run times all of its own paths. |
+| sch | 32 of the 128 descriptors | The LLR buffer (6 macros), its port, the page search, admission and the scheduler of 8 VNOs are full size. The per-descriptor arrays shrink and the descriptor search has 5 levels instead of 7, so its full-size timing is from `make synth`. |
+| ldpc | 8 of the 64 lanes | Each lane and its control copy per 4 lanes are the full-size ones, every RAM keeps its depth, and the matrix RAM, prefetch, issue and controller are full size. The rotators have 3 of their 6 levels and the CRC takes 8 bits per clock, so their full-size timing is from `make synth`. |
+| out | 2 VNOs and 2 carriers | Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. |
+
+The figures below are read from the final reports of each finished run by `make pnr_report` (router DRC from the detailed router, unrouted nets from the database, worst slack per corner by OpenSTA on the extracted parasitics). The flow's own reports give only the worst corner.
+
+<!-- pnr table begin -->
+<!-- pnr table end -->
+
+Runs of this revision, all stopped before the end of detailed routing. The slack is the flow's worst over both corners at the last stage that reported it. A sub-unit's input ports carry the unit budget of 3.75 ns, so the two negative figures marked "port" start where a flop drives the port inside the unit.
+
+| Run | Size | Cells in the flow's synthesis | Last stage reached | Setup (ns) | Hold (ns) | Slack taken after |
+|---|---|---|---|---|---|---|
+| hdr | whole | 23,481 | detailed routing | -0.02 | +0.20 | global routing |
+| btp | whole | 19,038 | placement (rerun after DR-45) | -0.32 before DR-45 | | global routing |
+| ddc_hb | 2 of 7 stages | 21,174 | detailed routing | +2.97 | +0.20 | global routing |
+| mf_farrow | full | 11,928 | detailed routing | +0.93 | +0.21 | global routing |
+| det_interp | on-time point | 17,768 | detailed routing | +0.86 | +0.21 | global routing |
+| det_samp | full | 18,998 | detailed routing | -0.15 (port) | +0.20 | global routing |
+| lre_derot | full | 13,154 | detailed routing | +0.02 | +0.21 | global routing |
+| trk_est | full | 33,478 | detailed routing | -0.12 (port) | +0.20 | global routing |
+| dmp_stage | full | 20,987 | detailed routing | +1.50 | +0.21 | global routing |
+| sch | 32 descriptors | 18,955 | global routing | +0.04 | -0.34 | clock-tree synthesis |
+| ldpc | 8 lanes | 31,820 | global placement (rerun after DR-44) | +0.02 before DR-44 | +0.20 | clock-tree synthesis |
+| out | 2 VNOs, 2 carriers | 36,457 | global routing | +0.11 | +0.20 | clock-tree synthesis |
+
+ddc_mixer (12,749 cells), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974), det_buf (10,960), det_winq (5,583), dmp_proj (12,234), dmp_metric (36,173) and dmp_demap (28,719) were synthesized by the flow but not laid out. lre_cordic, lre_lane, lre_conj_mult, trk_rd, trk_rot and trk_wr were not run.
 
 ## Known issues
 
-- Layout: only hdr and btp have been taken through `make pnr`, both on earlier revisions. A rerun of hdr on the current RTL was started and had reached zero router violations in detailed routing but had not finished (no final timing report) when the work stopped. Every other unit is past 40,000 cells, and the RTL sizes are localparams of the shared include file rather than module parameters, so no reduced-size layout configuration exists yet. The release checks of `make pnr` are not met.
-- Gate level: `make gl_reset` and `make gl_test` have not run on the whole block. Both pass with the hdr and out unit netlists inside the RTL top (`GL_UNIT=hdr`, `GL_UNIT=out`). Icarus needs about 10 KB per cell, about 20 GB for the whole block, and a Verilator build of the whole netlist would take hours.
-- Timing: the whole-block figures of `make synth` come from a run on the RTL before the latest back-end, det and mf changes. The units changed since (mf, det, sch, ldpc, out) were synthesized again on this revision and meet timing at unit level (mf +1.73 ns, det +0.73 ns, sch +0.03 ns, ldpc +0.51 ns, out +1.56 ns), but the block has not been linked and timed again. Hold slack is before clock-tree synthesis and hold repair, so the SRAM data-input hold times show as negative there. sch's margin is small (the `dmp_end_desc` input to the pending-descriptor pick), and small RTL edits move unrelated paths by up to about 0.8 ns in this flow.
+- Layout: no run of this revision has finished `make pnr`, so its release checks are not met. The machine ran up to 12 layouts and the block synthesis at once, and the runs were stopped in routing when time ran out (table under Place and route). hdr has -0.02 ns after global routing on a combinational path from the `cfg_hdr_dmax` input to the `hdr_code_pend` output, which gets only the 40% of the period that the two port budgets leave (+6.20 ns inside the block). sch has -0.34 ns of hold at the `dmp_wr_req` input after clock-tree synthesis, in a 3 mm die whose clock tree is 1.6 ns deep. det_acq is 122,077 cells in the flow's synthesis even at 2 carriers and 31 taps, so the correlator needs a split into its tap array and its metric. No run covers mf's control, calendar and FIFOs or the tops of lre and trk with their four SRAM macros.
+- Gate level: `one_carrier_qpsk` has not run on the whole-block netlist, and with a unit netlist in the RTL top only on hdr and btp. A Verilator build of a unit netlist took about 40 minutes on the loaded machine. The whole block passes `make gl_reset` without its buffers only; the buffered block needs about 18 GB in Icarus.
+- Timing: `make synth` was run before the layout fixes (DR-44, DR-45), the dmp split and the layout size settings. Only ldpc was synthesized again. sch's unit margin is +0.03 ns (the `dmp_end_desc` input to the pending-descriptor pick) and small RTL edits move unrelated paths by up to about 0.8 ns in this flow. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not yet been reviewed against the block-level timing, so copies that the block does not need are still in the RTL.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, and several units replicate control registers for fan-out.
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
