@@ -164,6 +164,8 @@ Runs of this revision, all stopped before the end of detailed routing. The slack
 | ldpc | 8 lanes | 31,820 | global placement (rerun after DR-44) | +0.02 before DR-44 | +0.20 | clock-tree synthesis |
 | out | 2 VNOs, 2 carriers | 36,457 | global routing | +0.11 | +0.20 | clock-tree synthesis |
 
+The check script of `make pnr_report` (`syn/layout_check.tcl`) has not yet met a finished run. A copy pointed at hdr's global-routing database, with parasitics estimated from the global routes, gives setup -0.016 ns and hold +0.310 ns at the slow corner, setup +2.731 ns and hold +0.200 ns at the fast corner, and counts every signal net as unrouted there (31,834), as it should before detailed routing.
+
 ddc_mixer (12,749 cells), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974), det_buf (10,960), det_winq (5,583), dmp_proj (12,234), dmp_metric (36,173) and dmp_demap (28,719) were synthesized by the flow but not laid out. lre_cordic, lre_lane, lre_conj_mult, trk_rd, trk_rot and trk_wr were not run.
 
 ## Known issues
