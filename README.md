@@ -80,10 +80,10 @@ Every figure names the target that produced it. The CI targets were run on clean
 |---|---|---|
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
-| Tests | `make test` | 129 entries of `dv/tests.txt` (unit, back-end, `meet_*`, 26 top-level and 3 model tests); 127 passed on a clean-clone run of the revision before the last det and mf timing fixes, and the two `meet_det` benches that failed there to build (a port missing from the bench) pass after their fix; after the timing fixes every det and mf unit seed and the top-level `one_carrier_qpsk` and `mixed_rates` were run again and pass |
-| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` had no hit and is now a listed hole with its reason (`dv/cover_holes.txt`) |
-| Formal | `make formal` | 10 SymbiYosys tasks pass in 1,133 s on 2 jobs (648 s on a quieter machine): the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
-| Mutants | `make mutants` | 30 deliberate faults run on this revision: 23 killed (M32 now by the det stage-order checks), M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived; M12's proof script failed to read the correlator after det moved its products onto the shared multiplier, was fixed, and its row is a known issue until the proof is seen to finish |
+| Tests | `make test` | every entry of `dv/tests.txt` (unit, back-end, `meet_*`, 26 top-level and 3 model tests) passes on a clean-clone `.ci/run` of this revision's RTL |
+| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` has no hit and is a listed hole with its reason (`dv/cover_holes.txt`) |
+| Formal | `make formal` | 10 SymbiYosys tasks pass in 551 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
+| Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (16.5 minutes) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the `make synth` run below: control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus) |
 | Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
@@ -182,6 +182,5 @@ ddc_mixer (12,749 cells), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write), and the tests reach only 3 of the 6 loop symbols in flight that the checker allows. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The Es/N0 estimate has no accuracy bound in the specification. The ship-motion scenarios report a bias of -0.30 dB and a spread of 0.46 dB at 6 dB, and -0.08 dB and 0.56 dB at 3.5 dB, over 18 records each.
-- Mutant M12 is listed as a known survivor in `dv/mutants.tsv`: its equivalence proof now reads the shared multipliers of the correlator and was not seen to finish on this revision. Mutant proofs stop after 30 minutes and then count as not proved.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
-- CI took longer than the half hour aimed at on this machine while it was shared with synthesis and layout: lint 93 s, elab 113 s, test 2,034 s, formal 1,133 s and mutants 19 minutes.
+- CI takes longer than the half hour aimed at on this machine while it is shared with layout runs: lint 41 s, elab 41 s, test 3,125 s, coverage 6 s, formal 551 s and mutants 16.5 minutes on this revision.
