@@ -7,11 +7,18 @@ set_clock_uncertainty -hold 0.05 [get_clocks clk]
 # PORT BUDGETS
 # Every port other than clk is synchronous to clk. A unit port meets another unit's flop, and
 # a block port meets the surrounding line-card logic, so each side gets 30% of the period.
+# The budgets are measured from the clock at one flop of the design, because the flop at the
+# far end of a port sits on the same balanced clock tree. Measured from the clk port instead,
+# every input would need the whole depth of the tree as hold delay once the tree is built.
+# Before clock-tree synthesis the clock is ideal and the reference adds nothing.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $data_inputs
-set_input_delay -clock clk -min 0.20 $data_inputs
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [all_outputs]
-set_output_delay -clock clk -min 0.00 [all_outputs]
+set port_reference [lindex [get_pins -quiet -of_objects \
+  [get_cells -quiet -filter "ref_name =~ sg13g2_df*" *] -filter "name == CLK"] 0]
+set reference_option [expr {[llength $port_reference] ? [list -reference_pin $port_reference] : {}}]
+set_input_delay -clock clk -max [expr {0.30 * $clk_period}] {*}$reference_option $data_inputs
+set_input_delay -clock clk -min 0.20 {*}$reference_option $data_inputs
+set_output_delay -clock clk -max [expr {0.30 * $clk_period}] {*}$reference_option [all_outputs]
+set_output_delay -clock clk -min 0.00 {*}$reference_option [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
 
