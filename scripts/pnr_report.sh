@@ -21,9 +21,44 @@ for unit in $units; do
     [ -f "$file" ] || fail "$unit" "missing $file"
   done
 
-  # per-corner slack and unrouted nets, in the flow's environment
+  # The run must be of this revision: the sources of the modules it holds, their include files
+  # and the flow settings that apply to it.
+  sources=$(python3 - "$root" "dbd_$unit" <<'PY'
+import glob, os, re, sys
+root, top = sys.argv[1], sys.argv[2]
+files = {os.path.basename(f)[:-2]: f for f in glob.glob(root + "/rtl/**/*.v", recursive=True)}
+pending, used = [top], set()
+while pending:
+    name = pending.pop()
+    if name in used or name not in files:
+        continue
+    used.add(name)
+    text = open(files[name]).read()
+    pending += re.findall(r"^\s*(dbd_\w+)\s+(?:#|\w+\s*\()", text, re.M)
+    for include in re.findall(r'^\s*`include "([^"]+)"', text, re.M):
+        used.add("include/" + include)
+        inner = open(root + "/rtl/include/" + include).read()
+        used.update("include/" + i for i in re.findall(r'^\s*`include "([^"]+)"', inner, re.M))
+if top not in used:
+    sys.exit("no module " + top)
+for name in sorted(used):
+    print(os.path.relpath(files[name], root) if name in files else "rtl/" + name)
+PY
+  ) || fail "$unit" "module dbd_$unit not found under rtl/"
+  for file in $sources; do
+    cmp -s "$root/$file" "$work/src/$file" || fail "$unit" "run made from another version of $file"
+  done
+  settings() {
+    awk -v unit="$unit" '/^ *export /; $1 == "LAYOUT_DEFINES_" unit || $1 == "LAYOUT_LIST_" unit
+      $1 ~ /_UNITS$/ && $1 != "LAYOUT_UNITS" { member = 0; for (i = 3; i <= NF; i++) member += $i == unit; print $1, member }' "$1"
+  }
+  cmp -s <(settings "$root/syn/config.mk") <(settings "$work/src/syn/config.mk") ||
+    fail "$unit" "run made with other flow settings in syn/config.mk"
+
+  # per-corner slack and unrouted nets, in the flow's environment, against this revision's constraints
   make -s -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/src/syn/config.mk" \
     SRC_ROOT="$work/src" UNIT="$unit" RUN_SCRIPT="$root/syn/layout_check.tcl" \
+    CHECK_SDC="$root/syn/constraint.sdc" \
     RUN_LOG_NAME_STEM=layout_check run >/dev/null 2>&1 || fail "$unit" "layout_check.tcl stopped"
   check=$reports/6_layout_check.txt
   declare -A value=()

@@ -2,6 +2,8 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+# The constraints of the checked revision replace those the run was made with.
+read_sdc $::env(CHECK_SDC)
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 set file [open $::env(REPORTS_DIR)/6_layout_check.txt w]
