@@ -125,9 +125,52 @@ def plan_order():
                     late_writes=[(0, 10, car_reg(2, CAR_CTRL), car_ctrl(carriers[2], 0))])
 
 
+FULL_PLAN_SLOTS = 128           # per VNO, 8 VNOs fill the 1,024 active entries of the plan RAM
+FULL_PLAN_SPACING = 124         # symbols between empty slots, so no window arrives within 2,000 clocks of another leaving
+
+
+def _check_full_plan(sc, outcomes, back):
+    slots = len(sc.phases[0].plans[0])
+    records = [outcome for _, outcome in outcomes if outcome == 'record']
+    print('full_plan model: %d slots in one superframe, %d windows issued, %d records, %d drops' % (
+        slots, len(outcomes), len(records), len(outcomes) - len(records)))
+    if slots != 1024 or len(outcomes) != 1024:
+        raise ValueError('full_plan: %d slots and %d windows, not 1,024' % (slots, len(outcomes)))
+    if len(records) != len(sc.vnos):
+        raise ValueError('full_plan: %d records, one per VNO expected' % len(records))
+
+
+def full_plan():
+    """Every VNO fills its bank of 128 entries, so one superframe issues 1,024 windows. Each VNO owns one
+    3 Msym/s carrier and sends one burst, at a different position of its list. The other windows find no
+    burst."""
+    from .scenario import Phase, Scenario, Transmit, Vno  # scenario imports this module
+    rng = gen.rng_for('full_plan/impairments')
+    level = 2500.0
+    carriers = [gen.Carrier(index=c, rate=3e6, centre=-28e6 + 8e6 * c, rolloff=1, uwsel=c & 3, l0=32, win=16,
+                            loop=0xA5, amplitude=level) for c in range(8)]
+    vnos = [Vno(v, ring_base=0x10000000 + 0x100000 * v, ring_stride=3, plan_base=2 * FULL_PLAN_SLOTS * v,
+                plan_cap=FULL_PLAN_SLOTS) for v in range(8)]
+    slots, sends = [], []
+    for c in range(8):
+        start = 16 + 8 * c
+        for k in range(FULL_PLAN_SLOTS):
+            present = k == 8 + 15 * c
+            length = 900 if present else FULL_PLAN_SPACING - 12
+            slots.append(gen.Slot(c, c, start, length, 0x08))
+            sends.append(Transmit(present=present, impairment=_impairment(rng)))
+            start += length + 20 if present else FULL_PLAN_SPACING
+    superframe = max(s.start + s.length for s in slots) + 200
+    phase = Phase(superframe_symbols=superframe, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, level, 3e6)
+    return Scenario('full_plan', carriers, vnos, {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma,
+                    check=_check_full_plan)
+
+
 SCENARIOS = {
     'overrun_after_admission': overrun_after_admission,
     'long_codes_eight': long_codes_eight,
     'slow_full_load': slow_full_load,
     'plan_order': plan_order,
+    'full_plan': full_plan,
 }
