@@ -213,6 +213,18 @@ module tb_top;
     if (id !== 32'h4442_4d01) fail($sformatf("ID register %h", id));
   endtask
 
+  // TIME BASE
+  // A scenario that starts the time base elsewhere than zero gives the first line's timestamp.
+  task automatic load_time_base();
+    int fd;
+    logic [47:0] value;
+    fd = $fopen({vectors, "/timestamp.txt"}, "r");
+    if (fd == 0) return;
+    if ($fscanf(fd, "%h", value) == 1) timer.load(value);
+    else fail("timestamp.txt holds no value");
+    $fclose(fd);
+  endtask
+
   // CONFIGURATION SCRIPT
   task automatic run_script();
     int fd;
@@ -862,6 +874,7 @@ module tb_top;
     rst_n <= 1'b1;
 
     read_id();
+    load_time_base();
 
     fork
       run_script();

@@ -7,7 +7,8 @@ import numpy as np
 
 from . import btp, channel, codes, ddc, det, dmp, fx, gen, hdr, ldpc, lre, mf, records, trk
 
-FIRST_TIMESTAMP = 0         # tmr_timestamp of the first line of adc.txt
+FIRST_TIMESTAMP = 0         # tmr_timestamp of the first line of adc.txt, unless the scenario loads another
+TIME_MODULO = 1 << 48
 ORDER_MARGIN = 3000         # clocks between demap ends of one VNO's bursts on different carriers
 SETTLE = 2000               # valid samples before the first strobe
 TAIL = 12000                # clocks after the last burst for decoding and records
@@ -144,6 +145,7 @@ class Scenario:
     checking: bool = False            # timing-dependent outcomes checked after simulation, not predicted
     check: object = None              # called with the scenario, outcomes and back end after the model run
     adc_gaps: tuple = None            # percent, longest gap and seed name of clocks the ADC model holds between lines
+    first_timestamp: int = 0          # added to the time base, which the testbench loads before the first line
 
 
 def uw_words(table):
@@ -800,9 +802,10 @@ def admission_overruns(sc, detected, regions):
     return aborts
 
 
-def superframe_index(window, strobe_times):
+def superframe_index(window, strobe_times, first_timestamp=0):
     """Running index of the superframe whose scan issued the window."""
-    return max(n for n, clock in strobe_times.items() if clock - FIRST_TIMESTAMP <= window.strobe_clock)
+    return max(n for n, time in strobe_times.items()
+               if (time - FIRST_TIMESTAMP - first_timestamp) % TIME_MODULO <= window.strobe_clock)
 
 
 def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=None):
@@ -832,7 +835,7 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
                     back.count(w.vno, records.EVT_DROP['carrier_disabled'])
                     outcomes.append((w, 'carrier_disabled'))
                     continue
-            number = superframe_index(w, strobe_times)
+            number = superframe_index(w, strobe_times, sc.first_timestamp)
             p0 = det.nominal_position(markers[number], w.start, fdelay)
             s0 = p0 - 2 * win - 1
 
@@ -977,7 +980,7 @@ def run(sc, out):
     back = BackEnd(sc, code_table)
     back.controls = controls
     front = front_end(sc, adc_i, adc_q, first_valid, end_valid, strobes, back.stages)
-    strobe_times = {n: clock + FIRST_TIMESTAMP for n, clock in enumerate(strobes)}
+    strobe_times = {n: (clock + FIRST_TIMESTAMP + sc.first_timestamp) % TIME_MODULO for n, clock in enumerate(strobes)}
     symbol_clocks = max(c.clocks_per_symbol for c in sc.carriers)
     disabled_at = {}
     for index, after, addr, data in sc.late_writes:
@@ -1037,6 +1040,9 @@ def write_files(sc, out, adc_i, adc_q, valid, strobe, script, back):
         for v in sc.vnos:
             for first, base, log2, stride in back.rings[v.index]:
                 handle.write('%x %x %x %x %x\n' % (v.index, base, log2, stride, first))
+    if sc.first_timestamp:
+        with open(os.path.join(out, 'timestamp.txt'), 'w') as handle:
+            handle.write('%012x\n' % ((FIRST_TIMESTAMP + sc.first_timestamp) % TIME_MODULO))
     # Gap clocks carry no sample and no time stamp, so the records stay those of the stream without them.
     if sc.adc_gaps:
         with open(os.path.join(out, 'adc_gaps.txt'), 'w') as handle:
@@ -1092,6 +1098,24 @@ def adc_gaps_mixed_rates():
     sc.name = 'adc_gaps_mixed_rates'
     sc.stimulus = 'mixed_rates'
     sc.adc_gaps = (2, 4, 'adc_gaps_mixed_rates/pattern')
+    return sc
+
+
+def _check_timestamp_wrap(sc, outcomes, back):
+    times = sorted({rec.sftime for recs in back.records.values() for rec in recs})
+    print('timestamp_wrap model: superframe times %s' % ', '.join('%012x' % t for t in times))
+    if not any(t >= 1 << 47 for t in times) or not any(t < 1 << 32 for t in times):
+        raise ValueError('timestamp_wrap: the records do not straddle the wrap of the time base')
+
+
+def timestamp_wrap():
+    """one_carrier_qpsk with the time base loaded 100,000 samples before it wraps at 2^48, so the first
+    superframe starts with every high timestamp bit set and the second after the wrap."""
+    sc = one_carrier_qpsk()
+    sc.name = 'timestamp_wrap'
+    sc.stimulus = 'one_carrier_qpsk'
+    sc.first_timestamp = TIME_MODULO - 100000
+    sc.check = _check_timestamp_wrap
     return sc
 
 
@@ -1232,6 +1256,7 @@ SCENARIOS = {
     'random_init': random_init,
     'adc_gaps': adc_gaps,
     'adc_gaps_mixed_rates': adc_gaps_mixed_rates,
+    'timestamp_wrap': timestamp_wrap,
     'mixed_rates': mixed_rates,
     'reset_mid_traffic': reset_mid_traffic,
     'one_carrier_qpsk': one_carrier_qpsk,
