@@ -103,7 +103,7 @@ def slow_full_load():
 def plan_order():
     """VNO 1 has slots on a 16 and a 1 Msym/s carrier whose start order is not their time order. Its first
     entry is on carrier 2, disabled while that entry is the scan head, and the VNO's swap at the next strobe
-    still takes effect. The new plan starts at symbol 0, so that window reaches det before its marker."""
+    still takes effect."""
     from .scenario import CAR_CTRL, Phase, Scenario, Transmit, Vno, car_ctrl, car_reg  # scenario imports this module
     rng = gen.rng_for('plan_order/impairments')
     level = 4000.0
