@@ -33,7 +33,8 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Features that work today
 
-- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, bit-exact against the reference model on every bus between units (26 top-level scenarios in `dv/tests.txt`).
+- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (28 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
+- A plan of 1,024 active slots in one superframe (`full_plan`, a known issue below) and the 48-bit timestamp through its wrap (`timestamp_wrap`).
 - QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the two random top-level scenarios.
 - Drops counted once each: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
 - Per-VNO plan swap at the superframe boundary, ring full, SLVERR with ring halt and restart, reset in mid-traffic, AXI stop and idle, VNO disable with flush and drain, table writes refused while a code is held, capped decoding.
@@ -90,9 +91,9 @@ Every figure names the target that produced it. The CI targets were run on clean
 
 | Requirement target | Target | Measured |
 |---|---|---|
-| Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | `make test` (`top target_throughput`) | 384 of 384 bursts give bit-exact records through the whole block, no drop, 4.61 iterations on average at Es/N0 = 12.5 dB, decoder load 25.9% |
+| Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | `make test` (`top target_throughput`) | 384 of 384 bursts give bit-exact records through the whole block, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB, 15 records failing their CRC as in the model, decoder load 27.9% |
 | | `make test` (`backend throughput`) | 112 of 112 records bit-exact on the back-end harness, no drop, 5.73 iterations on average at Es/N0 = 11.0 dB (model 5.71), 542.6 decoder clocks per codeword, decoder load 29.3% |
-| Isolation: A at the cap and over capacity, B loses nothing, every 160,000-clock window within 10% of the share | `make test` (`top target_isolation`) | B lost nothing; worst window share A 1.031, B 0.968 over 460 windows with both backlogged (3 disjoint); 134 A records at the cap, each bit-exact to the model; decoder load 98.0% |
+| Isolation: A at the cap and over capacity, B loses nothing, every 160,000-clock window within 10% of the share | `make test` (`top target_isolation`) | B lost nothing; worst window share A 1.031, B 0.969 over 459 windows with both backlogged (3 disjoint); 134 A records at the cap, each bit-exact to the model; decoder load 98.0% |
 | | `make test` (`top target_isolation_no_loss`) | B's 96 records all kept with every CRC passing beside A at 104% of the decoder; 224 A records at the cap, each bit-exact to the model |
 | | `make test` (`backend isolation`) | B lost nothing; worst window share A 1.026, B 0.974 over 431 windows with both backlogged |
 | Frequency: RMS error within 1.5 dB of the modified Cramer-Rao bound (L0 = 64, Es/N0 = 3 dB, offsets over 0.8 of the range) | `make test` (`dv/model/measure_freq.py`) | 0.94 dB above the bound, on the fixed-point model that the lre unit tests hold bit-exact to the RTL |
@@ -176,10 +177,11 @@ ddc_mixer (12,749 cells), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974
 - The register copies for fan-out (always blocks under `(* keep *)`) have not yet been reviewed against the block-level timing, so copies that the block does not need are still in the RTL.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, and several units replicate control registers for fan-out.
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
-- At 0.95 of the estimator range the frequency estimate wraps to the other end of the range in about 0.6% of bursts at Es/N0 = 3 dB, which dominates the RMS error there (17.5 dB above the bound; 2.7 dB without the wrapped bursts). This is a property of the estimator, not of its widths.
+- At 0.95 of the estimator range the frequency estimate wraps to the other end of the range in 29 of 6,000 trials (0.5%) at Es/N0 = 3 dB, which dominates the RMS error there (17.5 dB above the bound; 2.7 dB without the wrapped bursts). This is a property of the estimator, not of its widths.
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. They produce almost no overrun after admission, and carrier disable is not among their events.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write), and the tests reach only 3 of the 6 loop symbols in flight that the checker allows. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
+- Test gaps: `target_throughput` does not require the records to pass their CRC, the decoding loss is measured for one code (rate 1/2, N = 1,536), interrupts are checked at top level by the random scenarios only, and no directed top-level test predicts an exact count of quota drops. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The Es/N0 estimate has no accuracy bound in the specification. The ship-motion scenarios report a bias of -0.30 dB and a spread of 0.46 dB at 6 dB, and -0.08 dB and 0.56 dB at 3.5 dB, over 18 records each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
