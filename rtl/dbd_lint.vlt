@@ -48,7 +48,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_est.v" -match "*'scale_wide'
 // Only the seven bits below the leading one index the logarithm table.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_lg.v" -match "*'aligned'*"
 // The header symbol energy keeps bits 31:8, and the carry bit is never set.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rd.v" -match "*'square_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rd_hdr.v" -match "*'square_sum'*"
 // The stream symbol energy keeps bits 31:8, and the carry bit is never set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_wr.v" -match "*'square_sum'*"
 // The interpolated phase keeps bits 31:16 of the product, modulo one cycle.

@@ -50,6 +50,10 @@ rtl/trk/dbd_trk_weight_rom.v
 rtl/trk/dbd_trk_cordic.v
 rtl/trk/dbd_trk_lg.v
 rtl/trk/dbd_trk_wr.v
+rtl/trk/dbd_trk_rd_sched.v
+rtl/trk/dbd_trk_rd_burst.v
+rtl/trk/dbd_trk_rd_hdr.v
+rtl/trk/dbd_trk_rd_req.v
 rtl/trk/dbd_trk_rd.v
 rtl/trk/dbd_trk_est.v
 rtl/trk/dbd_trk_rot.v

@@ -8,9 +8,6 @@ module dbd_trk_sva (
     input logic [2:0] hdr_res_car,
     input logic trk_cred_valid,
     input logic [2:0] trk_cred_car,
-    input logic dmp_seg_ready,
-    input logic seg_start,
-    input logic setup_clash,
     input logic trk_seg_valid,
     input logic [2:0] trk_seg_car,
     input logic trk_seg_first,
@@ -72,31 +69,6 @@ module dbd_trk_sva (
   else $error("header result queue overflow");
 
   // SEGMENTS
-  a_seg_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> dmp_seg_ready)
-  else $error("segment started without dmp_seg_ready");
-
-  // dmp relies on this spacing to see the previous segment's buffer taken
-  int since_start;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_start <= 1000;
-    end else if (seg_start) begin
-      since_start <= 1;
-    end else if (since_start < 1000) begin
-      since_start <= since_start + 1;
-    end
-  end
-
-  a_seg_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> since_start >= 68)
-  else $error("segment started less than 68 clocks after the previous one");
-
-  a_setup_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !setup_clash)
-  else $error("job set up while the previous job still has steps left");
-
   a_seg_length :
   assert property (@(posedge clk) disable iff (!rst_n) trk_seg_valid && trk_seg_first |-> ##63 (trk_seg_valid && trk_seg_last))
   else $error("segment is not 64 consecutive symbols");
@@ -126,12 +98,6 @@ module dbd_trk_sva (
   assert property (@(posedge clk) disable iff (!rst_n) trk_bend_valid && (seg_pos != 0) |-> (trk_bend_car != seg_car))
   else $error("burst end inside a segment");
 
-  c_segment :
-  cover property (@(posedge clk) disable iff (!rst_n) seg_start);
-
-  c_segment_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) seg_start && (since_start == 68));
-
 endmodule
 
 bind dbd_trk dbd_trk_sva u_trk_sva (
@@ -144,9 +110,6 @@ bind dbd_trk dbd_trk_sva u_trk_sva (
     .hdr_res_car(hdr_res_car),
     .trk_cred_valid(trk_cred_valid),
     .trk_cred_car(trk_cred_car),
-    .dmp_seg_ready(dmp_seg_ready),
-    .seg_start(u_rd.dispatch && (u_rd.pick_type == 2'd1)),
-    .setup_clash(u_rd.setup_valid && u_rd.busy && !u_rd.job_done),
     .trk_seg_valid(trk_seg_valid),
     .trk_seg_car(trk_seg_car),
     .trk_seg_first(trk_seg_first),
@@ -155,4 +118,54 @@ bind dbd_trk dbd_trk_sva u_trk_sva (
     .trk_bend_car(trk_bend_car),
     .unit_count(unit_count),
     .result_count(result_count)
+);
+
+module dbd_trk_rd_sched_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic dmp_seg_ready,
+    input logic seg_start,
+    input logic setup_clash
+);
+
+  // SEGMENT STARTS
+  a_seg_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> dmp_seg_ready)
+  else $error("segment started without dmp_seg_ready");
+
+  // dmp relies on this spacing to see the previous segment's buffer taken
+  int since_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start <= 1000;
+    end else if (seg_start) begin
+      since_start <= 1;
+    end else if (since_start < 1000) begin
+      since_start <= since_start + 1;
+    end
+  end
+
+  a_seg_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> since_start >= 68)
+  else $error("segment started less than 68 clocks after the previous one");
+
+  a_setup_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !setup_clash)
+  else $error("job set up while the previous job still has steps left");
+
+  c_segment :
+  cover property (@(posedge clk) disable iff (!rst_n) seg_start);
+
+  c_segment_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) seg_start && (since_start == 68));
+
+endmodule
+
+bind dbd_trk_rd_sched dbd_trk_rd_sched_sva u_sched_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dmp_seg_ready(dmp_seg_ready),
+    .seg_start(dispatch && (pick_type == TRK_UNIT_SEG)),
+    .setup_clash(setup_valid && busy && !job_done)
 );

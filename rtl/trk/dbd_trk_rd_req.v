@@ -1,0 +1,158 @@
+// Estimate requests of the tracker reader, one per finished HDR or END job.
+module dbd_trk_rd_req (
+    clk,
+    rst_n,
+    job_done,
+    job_type,
+    job_car,
+    job_code,
+    job_none,
+    job_mc,
+    job_pre_mag,
+    job_pre_energy,
+    job_pre_count,
+    hdr_x_total,
+    hdr_y_total,
+    hdr_e_total,
+    burst_msum,
+    burst_psum,
+    burst_nsum,
+    est_in_valid,
+    est_in_hdr,
+    est_in_car,
+    est_in_x,
+    est_in_y,
+    est_in_msum,
+    est_in_psum,
+    est_in_nsum,
+    est_in_mc,
+    est_in_code,
+    est_in_none
+);
+
+  `include "dbd_defs.vh"
+  `include "dbd_trk_defs.vh"
+
+  localparam HDR_E_W = 29;
+  localparam [TRK_NSUM_W-1:0] NSUM_HDR = DBD_HDR_SYMS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire job_done;
+  input wire [1:0] job_type;
+  input wire [DBD_CAR_W-1:0] job_car;
+  input wire [DBD_END_W-1:0] job_code;
+  input wire job_none;
+  input wire [DBD_MC_W-1:0] job_mc;
+  input wire [TRK_MAG_W-1:0] job_pre_mag;
+  input wire [TRK_PRE_E_W-1:0] job_pre_energy;
+  input wire [TRK_PRE_N_W-1:0] job_pre_count;
+  input wire [TRK_C_W-1:0] hdr_x_total;
+  input wire [TRK_C_W-1:0] hdr_y_total;
+  input wire [HDR_E_W-1:0] hdr_e_total;
+  input wire [DBD_NCAR*TRK_MSUM_W-1:0] burst_msum;
+  input wire [DBD_NCAR*TRK_PSUM_W-1:0] burst_psum;
+  input wire [DBD_NCAR*TRK_NSUM_W-1:0] burst_nsum;
+  output reg est_in_valid;
+  output reg est_in_hdr;
+  output reg [DBD_CAR_W-1:0] est_in_car;
+  output reg signed [TRK_C_W-1:0] est_in_x;
+  output reg signed [TRK_C_W-1:0] est_in_y;
+  output reg [TRK_MSUM_W-1:0] est_in_msum;
+  output reg [TRK_PSUM_W-1:0] est_in_psum;
+  output reg [TRK_NSUM_W-1:0] est_in_nsum;
+  output reg [DBD_MC_W-1:0] est_in_mc;
+  output reg [DBD_END_W-1:0] est_in_code;
+  output reg est_in_none;
+
+  integer c;
+
+  // BURST TOTALS BY CARRIER
+  wire [TRK_MSUM_W-1:0] msum[0:DBD_NCAR-1];
+  wire [TRK_PSUM_W-1:0] psum[0:DBD_NCAR-1];
+  wire [TRK_NSUM_W-1:0] nsum[0:DBD_NCAR-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < DBD_NCAR; g = g + 1) begin : g_total
+      assign msum[g] = burst_msum[g*TRK_MSUM_W+:TRK_MSUM_W];
+      assign psum[g] = burst_psum[g*TRK_PSUM_W+:TRK_PSUM_W];
+      assign nsum[g] = burst_nsum[g*TRK_NSUM_W+:TRK_NSUM_W];
+    end
+  endgenerate
+
+  // A job's request leaves five clocks after its last step, when the header sum is complete.
+  // The header fields are kept from that last step, because a following HDR job loads its own
+  // one clock later.
+  reg [4:0] finish_q;
+  reg [1:0] finish_type[0:4];
+  reg [DBD_CAR_W-1:0] finish_car[0:4];
+  reg [DBD_END_W-1:0] finish_code[0:4];
+  reg finish_none[0:4];
+  reg [DBD_MC_W-1:0] finish_mc;
+  reg [TRK_MAG_W-1:0] finish_pre_mag;
+  reg [TRK_PRE_E_W-1:0] finish_pre_energy;
+  reg [TRK_PRE_N_W-1:0] finish_pre_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_q <= 5'd0;
+    end else begin
+      finish_q <= {finish_q[3:0], job_done && (job_type != TRK_UNIT_SEG)};
+    end
+  end
+
+  always @(posedge clk) begin
+    finish_type[0] <= job_type;
+    finish_car[0]  <= job_car;
+    finish_code[0] <= job_code;
+    finish_none[0] <= job_none;
+    for (c = 1; c < 5; c = c + 1) begin
+      finish_type[c] <= finish_type[c-1];
+      finish_car[c]  <= finish_car[c-1];
+      finish_code[c] <= finish_code[c-1];
+      finish_none[c] <= finish_none[c-1];
+    end
+    if (job_done && (job_type == TRK_UNIT_HDR)) begin
+      finish_mc         <= job_mc;
+      finish_pre_mag    <= job_pre_mag;
+      finish_pre_energy <= job_pre_energy;
+      finish_pre_count  <= job_pre_count;
+    end
+  end
+
+  // REQUEST
+  wire finish_hdr = (finish_type[4] == TRK_UNIT_HDR);
+  wire [DBD_CAR_W-1:0] finish_at = finish_car[4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_in_valid <= 1'b0;
+    end else begin
+      est_in_valid <= finish_q[4];
+    end
+  end
+
+  always @(posedge clk) begin
+    est_in_hdr  <= finish_hdr;
+    est_in_car  <= finish_at;
+    est_in_code <= finish_code[4];
+    est_in_none <= finish_none[4] && !finish_hdr;
+    est_in_mc   <= finish_mc;
+    if (finish_hdr) begin
+      est_in_x <= $signed(hdr_x_total);
+      est_in_y <= $signed(hdr_y_total);
+      est_in_msum <= {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, finish_pre_mag};
+      est_in_psum <= {{(TRK_PSUM_W - TRK_PRE_E_W) {1'b0}}, finish_pre_energy} +
+          {{(TRK_PSUM_W - HDR_E_W) {1'b0}}, hdr_e_total};
+      est_in_nsum <= {{(TRK_NSUM_W - TRK_PRE_N_W) {1'b0}}, finish_pre_count} + NSUM_HDR;
+    end else begin
+      est_in_x <= {TRK_C_W{1'b0}};
+      est_in_y <= {TRK_C_W{1'b0}};
+      est_in_msum <= msum[finish_at];
+      est_in_psum <= psum[finish_at];
+      est_in_nsum <= nsum[finish_at];
+    end
+  end
+
+endmodule
