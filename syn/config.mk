@@ -27,7 +27,10 @@ LAYOUT_UNITS = hdr btp
 # trk_est, and lre_conj_mult takes the default parameters, which are those of the estimator's
 # phase pass.
 LAYOUT_LIST_trk_est = trk
-LAYOUT_LIST_trk_rd = trk
+LAYOUT_LIST_trk_rd_sched = trk
+LAYOUT_LIST_trk_rd_burst = trk
+LAYOUT_LIST_trk_rd_hdr = trk
+LAYOUT_LIST_trk_rd_req = trk
 LAYOUT_LIST_trk_rot = trk
 LAYOUT_LIST_trk_wr = trk
 LAYOUT_LIST_lre_derot = lre
@@ -38,7 +41,7 @@ LAYOUT_LIST_lre_conj_mult = lre
 # ABC's speed script buffers the wide arithmetic of lre and trk until buffers are over half of
 # the cells (107,725 of 203,617 in lre), so their runs map for area and leave buffering and
 # sizing to the timing repair of the flow.
-ABC_AREA_UNITS = trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
+ABC_AREA_UNITS = trk_est trk_rd_sched trk_rd_burst trk_rd_hdr trk_rd_req trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
 
