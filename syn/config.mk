@@ -31,6 +31,9 @@ LAYOUT_LIST_trk_rd_sched = trk
 LAYOUT_LIST_trk_rd_burst = trk
 LAYOUT_LIST_trk_rd_hdr = trk
 LAYOUT_LIST_trk_rd_req = trk
+# The reader is 59,518 cells in the flow's synthesis, and its queue stage alone 41,180, nearly
+# all in the flops of the per-carrier queues, so that stage is laid out with 4 carriers.
+LAYOUT_DEFINES_trk_rd_sched = -D DBD_LAYOUT_NCAR=4
 LAYOUT_LIST_trk_rot = trk
 LAYOUT_LIST_trk_wr = trk
 LAYOUT_LIST_lre_derot = lre
