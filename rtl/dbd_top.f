@@ -9,6 +9,7 @@ rtl/mf/dbd_mf_fifo.v
 rtl/mf/dbd_mf_calendar.v
 rtl/mf/dbd_mf_farrow.v
 rtl/mf/dbd_mf_rrc.v
+rtl/mf/dbd_mf_ctl.v
 rtl/mf/dbd_mf.v
 rtl/common/dbd_ram_sp.v
 rtl/btp/dbd_btp_due.v

@@ -5,4 +5,5 @@ rtl/mf/dbd_mf_fifo.v
 rtl/mf/dbd_mf_calendar.v
 rtl/mf/dbd_mf_farrow.v
 rtl/mf/dbd_mf_rrc.v
+rtl/mf/dbd_mf_ctl.v
 rtl/mf/dbd_mf.v

@@ -126,7 +126,7 @@ module dbd_mf_fifo_sva (
 
 endmodule
 
-bind dbd_mf dbd_mf_sva u_dbd_mf_sva (
+bind dbd_mf_ctl dbd_mf_sva u_dbd_mf_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .ddc_mf_valid  (ddc_mf_valid),
