@@ -77,12 +77,18 @@ LAYOUT_LIST_det_winq = det
 LAYOUT_LIST_ddc_mixer = ddc
 LAYOUT_LIST_ddc_hb = ddc
 LAYOUT_DEFINES_ddc_hb = -D DBD_LAYOUT_DDC_NSTAGE=2
+# The ddc top itself, with its strobe counter, runs with one slot whose engine has one stage
+# (35,816 cells).
+LAYOUT_DEFINES_ddc = -D DBD_LAYOUT_NCAR=1 -D DBD_LAYOUT_DDC_NSTAGE=1
 
 # mf is 217,273 cells even at 2 carriers, nearly all in the multipliers of its shared engines,
 # so one Farrow interpolator is laid out alone, and the RRC filter at 2 carriers and 9 taps.
 LAYOUT_LIST_mf_farrow = mf
 LAYOUT_LIST_mf_rrc = mf
 LAYOUT_DEFINES_mf_rrc = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_MF_RRC_TAPS=9
+# The rest of mf (calendar, input FIFOs, Farrow phase, sample history and stage tags) is one
+# module, laid out alone at full size.
+LAYOUT_LIST_mf_ctl = mf
 
 
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
