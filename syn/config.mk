@@ -86,9 +86,11 @@ LAYOUT_DEFINES_ddc = -D DBD_LAYOUT_NCAR=1 -D DBD_LAYOUT_DDC_NSTAGE=1
 LAYOUT_LIST_mf_farrow = mf
 LAYOUT_LIST_mf_rrc = mf
 LAYOUT_DEFINES_mf_rrc = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_MF_RRC_TAPS=9
-# The rest of mf (calendar, input FIFOs, Farrow phase, sample history and stage tags) is one
-# module, laid out alone at full size.
+# The rest of mf (calendar, input FIFOs, Farrow phase, sample history and stage tags) is
+# dbd_mf_ctl, 37,665 cells at 8 carriers, so it is laid out alone with 6. The carrier index
+# keeps its 3 bits, so every per-carrier select keeps its depth.
 LAYOUT_LIST_mf_ctl = mf
+LAYOUT_DEFINES_mf_ctl = -D DBD_LAYOUT_NCAR=6
 
 
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
