@@ -146,19 +146,19 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_interp.v" -match "*'acc'*"
 // The rounding shift drops the fraction bits of the sum.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_interp.v" -match "*'shifted'*"
 // The bits below the shift are dropped by the rounding.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'sum_re'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_taps.v" -match "*'sum_re'*"
 // The bits below the shift are dropped by the rounding.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'sum_im'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_taps.v" -match "*'sum_im'*"
 // The sum of two squares is below 2^50, so the carry out of bit 49 is always zero.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'g_hi'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_metric.v" -match "*'g_hi'*"
 // eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'t_lo'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_metric.v" -match "*'t_lo'*"
 // eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'t_mid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_metric.v" -match "*'t_mid'*"
 // eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'t_hi'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_metric.v" -match "*'t_hi'*"
 // eta P is below 2^66 and the threshold keeps bits 65:16, so the low part and the top carry are dropped.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_corr.v" -match "*'eta_p'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_metric.v" -match "*'eta_p'*"
 // An available word lies at most rsize words back, so its offset is below 2048 and the carry bits are dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_buf.v" -match "*'fill_back'*"
 // An available word lies at most rsize words back, so its offset is below 2048 and the carry bits are dropped.
@@ -170,7 +170,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_buf.v" -match "*'acq_ofs'*"
 // The span keeps every hypothesis offset within 10 bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_acq.v" -match "*'feed_tau'*"
 // a + c is below 2^51, so the top bit of the high half is always clear.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_acq.v" -match "*'sum_hi'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/det/dbd_det_peak.v" -match "*'sum_hi'*"
 
 // SCH
 // The offset is below 24, so its upper bits are always zero.

@@ -16,8 +16,11 @@ rtl/btp/dbd_btp_scan.v
 rtl/btp/dbd_btp.v
 rtl/det/dbd_det_buf.v
 rtl/det/dbd_det_winq.v
+rtl/det/dbd_det_taps.v
+rtl/det/dbd_det_metric.v
 rtl/det/dbd_det_corr.v
 rtl/det/dbd_det_div.v
+rtl/det/dbd_det_peak.v
 rtl/det/dbd_det_acq.v
 rtl/det/dbd_det_samp.v
 rtl/det/dbd_det_interp_rom.v
@@ -25,6 +28,7 @@ rtl/det/dbd_det_interp.v
 rtl/det/dbd_det_gardner.v
 rtl/det/dbd_det_ctx.v
 rtl/det/dbd_det_sym.v
+rtl/det/dbd_det_regs.v
 rtl/det/dbd_det.v
 rtl/lre/dbd_lre_sincos_rom.v
 rtl/lre/dbd_lre_weight_rom.v

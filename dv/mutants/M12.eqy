@@ -6,7 +6,7 @@
 # then compares the cone of out_tau, the only output the mutated loop can reach.
 
 [gold]
-read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v rtl/det/dbd_det_corr.v --top dbd_det_corr
+read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v rtl/det/dbd_det_taps.v rtl/det/dbd_det_metric.v rtl/det/dbd_det_corr.v --top dbd_det_corr
 hierarchy -top dbd_det_corr
 proc -norom
 flatten
@@ -18,13 +18,13 @@ opt_clean
 
 [gate]
 exec -expect-return 0 -- python3 scripts/mutants.py --apply M12 build/eqy/M12.gate
-read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v rtl/det/dbd_det_corr.v --top dbd_det_corr
+read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v rtl/det/dbd_det_taps.v rtl/det/dbd_det_metric.v rtl/det/dbd_det_corr.v --top dbd_det_corr
 proc -norom
 flatten
 opt_clean
 rename dbd_det_corr gold
 design -stash gold
-read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v build/eqy/M12.gate/rtl/det/dbd_det_corr.v --top dbd_det_corr
+read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v rtl/det/dbd_det_taps.v rtl/det/dbd_det_metric.v build/eqy/M12.gate/rtl/det/dbd_det_corr.v --top dbd_det_corr
 proc -norom
 flatten
 opt_clean
@@ -40,7 +40,7 @@ equiv_simple -seq 2
 equiv_induct
 equiv_status -assert
 design -reset
-read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v build/eqy/M12.gate/rtl/det/dbd_det_corr.v --top dbd_det_corr
+read_slang -Irtl/include --no-implicit-memories rtl/common/dbd_mult.v rtl/det/dbd_det_taps.v rtl/det/dbd_det_metric.v build/eqy/M12.gate/rtl/det/dbd_det_corr.v --top dbd_det_corr
 hierarchy -top dbd_det_corr
 proc -norom
 flatten

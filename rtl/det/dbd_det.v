@@ -46,9 +46,9 @@ module dbd_det (
     input  wire [    31:0] cfg_wdata,
     input  wire            cfg_write,
     input  wire            cfg_det_valid,
-    output reg             det_cfg_ready,
-    output reg  [    31:0] det_cfg_rdata,
-    output reg             det_cfg_err,
+    output wire            det_cfg_ready,
+    output wire [    31:0] det_cfg_rdata,
+    output wire            det_cfg_err,
     output wire            det_sym_valid,
     output wire [     2:0] det_sym_car,
     output wire [     1:0] det_sym_kind,
@@ -69,48 +69,15 @@ module dbd_det (
     output wire            det_evt0_valid,
     output wire [     2:0] det_evt0_vno,
     output wire [     3:0] det_evt0_code,
-    output reg             det_evt1_valid,
-    output reg  [     2:0] det_evt1_vno,
-    output reg  [     3:0] det_evt1_code
+    output wire            det_evt1_valid,
+    output wire [     2:0] det_evt1_vno,
+    output wire [     3:0] det_evt1_code
 );
 
   `include "dbd_defs.vh"
   `include "dbd_det_defs.vh"
 
-  localparam UW_NWORDS = DBD_NUW * DET_UW_WORDS;
-
-  // UW TABLE
-  reg [31:0] uw_word[0:UW_NWORDS-1];
-  wire [DBD_NUW*DET_UW_BITS-1:0] uw_table;
-
-  genvar g;
-  generate
-    for (g = 0; g < UW_NWORDS; g = g + 1) begin : g_uw
-      assign uw_table[g*32+:32] = uw_word[g];
-    end
-  endgenerate
-
-  wire       cfg_start = cfg_det_valid && !det_cfg_ready;
-  wire       cfg_hit = (cfg_addr[13:5] == 9'd0) && (cfg_addr[2:0] < DET_UW_WORDS[2:0]);
-  wire [4:0] cfg_index = {3'd0, cfg_addr[4:3]} * DET_UW_WORDS[4:0] + {2'd0, cfg_addr[2:0]};
-
-  always @(posedge clk) begin
-    if (cfg_start && cfg_write && cfg_hit) begin
-      uw_word[cfg_index] <= cfg_wdata;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_cfg_ready <= 1'b0;
-      det_cfg_rdata <= 32'd0;
-      det_cfg_err   <= 1'b0;
-    end else begin
-      det_cfg_ready <= cfg_start;
-      det_cfg_err   <= cfg_start && !cfg_hit;
-      det_cfg_rdata <= (cfg_start && cfg_hit && !cfg_write) ? uw_word[cfg_index] : 32'd0;
-    end
-  end
+  wire [ DBD_NUW*DET_UW_BITS-1:0] uw_table;
 
   // SAMPLE BUFFER
   wire                            fill_req;
@@ -200,16 +167,30 @@ module dbd_det (
   );
 
   // ACQUISITION
-  wire [    DBD_NCAR-1:0] slot_full;
-  wire                    slot_write;
-  wire [   DBD_CAR_W-1:0] slot_car;
-  wire [DET_WENTRY_W-1:0] slot_entry;
-  wire [DBD_TIMING_W-1:0] slot_timing;
-  wire [   DET_POS_W-1:0] slot_pos;
-  wire                    acq_evt_req;
-  wire [   DBD_VNO_W-1:0] acq_evt_vno;
-  wire [   DBD_EVT_W-1:0] acq_evt_code;
-  wire                    acq_evt_ack;
+  wire [        DBD_NCAR-1:0] slot_full;
+  wire                        slot_write;
+  wire [       DBD_CAR_W-1:0] slot_car;
+  wire [    DET_WENTRY_W-1:0] slot_entry;
+  wire [    DBD_TIMING_W-1:0] slot_timing;
+  wire [       DET_POS_W-1:0] slot_pos;
+  wire                        acq_evt_req;
+  wire [       DBD_VNO_W-1:0] acq_evt_vno;
+  wire [       DBD_EVT_W-1:0] acq_evt_code;
+  wire                        acq_evt_ack;
+  wire                        corr_clear;
+  wire                        corr_valid;
+  wire [      DBD_SAMP_W-1:0] corr_i;
+  wire [      DBD_SAMP_W-1:0] corr_q;
+  wire [       DET_TAU_W-1:0] corr_tau;
+  wire                        corr_last;
+  wire [2*(DBD_UW_MAX-1)-1:0] coef_m;
+  wire [      DBD_UW_MAX-2:0] coef_en;
+  wire [        DBD_L0_W-1:0] corr_l0;
+  wire                        hyp_valid;
+  wire [       DET_TAU_W-1:0] hyp_tau;
+  wire [         DET_G_W-1:0] hyp_g;
+  wire                        hyp_pass;
+  wire                        hyp_last;
 
   dbd_det_acq u_acq (
       .clk           (clk),
@@ -220,7 +201,6 @@ module dbd_det (
       .cfg_car_win   (cfg_car_win),
       .cfg_car_fdelay(cfg_car_fdelay),
       .cfg_car_rsize (cfg_car_rsize),
-      .cfg_det_eta   (cfg_det_eta),
       .uw_table      (uw_table),
       .head_valid    (head_valid),
       .head_entry    (head_entry),
@@ -247,7 +227,42 @@ module dbd_det (
       .evt_req       (acq_evt_req),
       .evt_vno       (acq_evt_vno),
       .evt_code      (acq_evt_code),
-      .evt_ack       (acq_evt_ack)
+      .evt_ack       (acq_evt_ack),
+      .corr_clear    (corr_clear),
+      .corr_valid    (corr_valid),
+      .corr_i        (corr_i),
+      .corr_q        (corr_q),
+      .corr_tau      (corr_tau),
+      .corr_last     (corr_last),
+      .coef_m        (coef_m),
+      .coef_en       (coef_en),
+      .corr_l0       (corr_l0),
+      .hyp_valid     (hyp_valid),
+      .hyp_tau       (hyp_tau),
+      .hyp_g         (hyp_g),
+      .hyp_pass      (hyp_pass),
+      .hyp_last      (hyp_last)
+  );
+
+  // CORRELATOR
+  dbd_det_corr u_corr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (corr_clear),
+      .in_valid (corr_valid),
+      .in_i     (corr_i),
+      .in_q     (corr_q),
+      .in_tau   (corr_tau),
+      .in_last  (corr_last),
+      .coef_m   (coef_m),
+      .coef_en  (coef_en),
+      .l0       (corr_l0),
+      .eta      (cfg_det_eta),
+      .out_valid(hyp_valid),
+      .out_tau  (hyp_tau),
+      .out_g    (hyp_g),
+      .out_pass (hyp_pass),
+      .out_last (hyp_last)
   );
 
   // SAMPLE WINDOWS
@@ -444,20 +459,29 @@ module dbd_det (
       .rd_v        (loop_rd_v)
   );
 
-  // ENGINE AND STREAM EVENTS
-  assign ctx_evt_ack = ctx_evt_req;
-  assign acq_evt_ack = acq_evt_req && !ctx_evt_req;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_evt1_valid <= 1'b0;
-      det_evt1_vno   <= {DBD_VNO_W{1'b0}};
-      det_evt1_code  <= DBD_EVT_DETECT;
-    end else begin
-      det_evt1_valid <= ctx_evt_req || acq_evt_req;
-      det_evt1_vno   <= ctx_evt_req ? ctx_evt_vno : acq_evt_vno;
-      det_evt1_code  <= ctx_evt_req ? ctx_evt_code : acq_evt_code;
-    end
-  end
+  // TABLE AND EVENTS
+  dbd_det_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_addr      (cfg_addr),
+      .cfg_wdata     (cfg_wdata),
+      .cfg_write     (cfg_write),
+      .cfg_det_valid (cfg_det_valid),
+      .det_cfg_ready (det_cfg_ready),
+      .det_cfg_rdata (det_cfg_rdata),
+      .det_cfg_err   (det_cfg_err),
+      .uw_table      (uw_table),
+      .acq_evt_req   (acq_evt_req),
+      .acq_evt_vno   (acq_evt_vno),
+      .acq_evt_code  (acq_evt_code),
+      .acq_evt_ack   (acq_evt_ack),
+      .ctx_evt_req   (ctx_evt_req),
+      .ctx_evt_vno   (ctx_evt_vno),
+      .ctx_evt_code  (ctx_evt_code),
+      .ctx_evt_ack   (ctx_evt_ack),
+      .det_evt1_valid(det_evt1_valid),
+      .det_evt1_vno  (det_evt1_vno),
+      .det_evt1_code (det_evt1_code)
+  );
 
 endmodule

@@ -8,7 +8,6 @@ module dbd_det_acq (
     input  wire [   8*5-1:0] cfg_car_win,
     input  wire [   8*8-1:0] cfg_car_fdelay,
     input  wire [  8*12-1:0] cfg_car_rsize,
-    input  wire [      15:0] cfg_det_eta,
     input  wire [ 4*192-1:0] uw_table,
     input  wire [       7:0] head_valid,
     input  wire [  8*64-1:0] head_entry,
@@ -35,7 +34,21 @@ module dbd_det_acq (
     output reg               evt_req,
     output reg  [       2:0] evt_vno,
     output reg  [       3:0] evt_code,
-    input  wire              evt_ack
+    input  wire              evt_ack,
+    output wire              corr_clear,
+    output wire              corr_valid,
+    output wire [      15:0] corr_i,
+    output wire [      15:0] corr_q,
+    output wire [       9:0] corr_tau,
+    output wire              corr_last,
+    output reg  [  2*95-1:0] coef_m,
+    output reg  [    95-1:0] coef_en,
+    output reg  [       6:0] corr_l0,
+    input  wire              hyp_valid,
+    input  wire [       9:0] hyp_tau,
+    input  wire [      49:0] hyp_g,
+    input  wire              hyp_pass,
+    input  wire              hyp_last
 );
 
   `include "dbd_defs.vh"
@@ -288,10 +301,7 @@ module dbd_det_acq (
   reg [DBD_CNT_W-1:0] w_p0;
   reg [DBD_CNT_W-1:0] w_s0;
   reg [DBD_CNT_W-1:0] w_s1;
-  reg [DBD_L0_W-1:0] w_l0;
   reg [DBD_WIN_W-1:0] w_win;
-  reg [2*UW_TAPS-1:0] coef_m;
-  reg [UW_TAPS-1:0] coef_en;
 
   // DIFFERENTIAL UW
   wire [DET_UW_BITS-1:0] pick_uw = uw_of[uwsel_of[pick_index]];
@@ -317,7 +327,7 @@ module dbd_det_acq (
       w_p0    <= prep_p0[pick_index];
       w_s0    <= prep_s0[pick_index];
       w_s1    <= prep_s1[pick_index];
-      w_l0    <= pick_l0;
+      corr_l0    <= pick_l0;
       w_win   <= win_of[pick_index];
       coef_m  <= pick_m;
       coef_en <= pick_en;
@@ -361,6 +371,14 @@ module dbd_det_acq (
   endgenerate
 
   wire [DET_SAMPLE_W-1:0] feed_sample = feed_lanes[lane];
+
+  // CORRELATOR FEED
+  assign corr_clear = start_window;
+  assign corr_valid = feed_valid;
+  assign corr_i     = feed_sample[15:0];
+  assign corr_q     = feed_sample[31:16];
+  assign corr_tau   = feed_tau[DET_TAU_W-1:0];
+  assign corr_last  = feed_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,158 +430,37 @@ module dbd_det_acq (
     end
   end
 
-  // CORRELATOR
-  wire                 out_valid;
-  wire [DET_TAU_W-1:0] out_tau;
-  wire [  DET_G_W-1:0] out_g;
-  wire                 out_pass;
-  wire                 out_last;
-
-  dbd_det_corr u_corr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (start_window),
-      .in_valid (feed_valid),
-      .in_i     (feed_sample[15:0]),
-      .in_q     (feed_sample[31:16]),
-      .in_tau   (feed_tau[DET_TAU_W-1:0]),
-      .in_last  (feed_last),
-      .coef_m   (coef_m),
-      .coef_en  (coef_en),
-      .l0       (w_l0),
-      .eta      (cfg_det_eta),
-      .out_valid(out_valid),
-      .out_tau  (out_tau),
-      .out_g    (out_g),
-      .out_pass (out_pass),
-      .out_last (out_last)
-  );
-
-  // PEAK
-  wire signed [DET_TAU_W-1:0] tau_s = $signed(out_tau);
-  wire signed [DET_TAU_W-1:0] win2 = $signed({{(DET_TAU_W - DBD_WIN_W - 1) {1'b0}}, w_win, 1'b0});
-  wire                        in_range = (tau_s <= win2) && (tau_s >= -win2);
-  wire                        candidate = out_valid && in_range && out_pass;
-
-  reg                         best_valid;
-  reg         [  DET_G_W-1:0] best_a;
-  reg         [  DET_G_W-1:0] best_b;
-  reg         [  DET_G_W-1:0] best_c;
-  reg         [DET_TAU_W-1:0] best_tau;
-  reg                         capture_a;
-  reg         [  DET_G_W-1:0] prev_g;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      best_valid <= 1'b0;
-      capture_a  <= 1'b0;
-    end else if (start_window) begin
-      best_valid <= 1'b0;
-      capture_a  <= 1'b0;
-    end else if (out_valid) begin
-      if (candidate && (!best_valid || out_g >= best_b)) begin
-        best_valid <= 1'b1;
-        capture_a  <= 1'b1;
-      end else begin
-        capture_a <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_valid) begin
-      prev_g <= out_g;
-      if (candidate && (!best_valid || out_g >= best_b)) begin
-        best_b   <= out_g;
-        best_c   <= prev_g;
-        best_tau <= out_tau;
-      end else if (capture_a) begin
-        best_a <= out_g;
-      end
-    end
-  end
-
-  // FRACTION
-  // The terms of the fraction are summed over six clocks from the final peak registers, each
-  // clock carrying at most 27 bits, because a 54-bit carry does not fit in one clock. The
-  // engine waits FRAC_CLOCKS in ST_FRAC for the result.
-  localparam HALF_W = DET_DIV_W / 2;
+  // PEAK AND FRACTION
+  // The engine waits FRAC_CLOCKS in ST_FRAC for the fraction terms.
   localparam FRAC_CLOCKS = 4'd7;
 
-  wire [DET_DIV_W-1:0] term_a = {4'd0, best_a};
-  wire [DET_DIV_W-1:0] term_b4 = {2'd0, best_b, 2'd0};
-  wire [DET_DIV_W-1:0] term_c = {4'd0, best_c};
-
-  reg [HALF_W-1:0] f1_num_lo;  // c - a and a + c, low halves
-  reg f1_num_cy;
-  reg [HALF_W-1:0] f1_sum_lo;
-  reg f1_sum_cy;
-  reg [DET_DIV_W-1:0] f2_num;  // c - a
-  reg [DET_DIV_W-1:0] f2_sum2;  // 2 (a + c)
-  reg [HALF_W-1:0] f3_den_lo;
-  reg f3_den_cy;
-  reg [HALF_W-1:0] f3_neg_lo;
-  reg f3_neg_cy;
-  reg [DET_DIV_W-1:0] f4_den2;
-  reg [DET_DIV_W-1:0] f4_abs;
-  reg f4_neg;
-  reg f4_zero;
-  reg f5_cmp_cy;
-  reg f5_den_pos;
-  reg [HALF_W-1:0] f5_den2_hi;
-  reg [HALF_W-1:0] f5_abs2_hi;
-  reg f6_clamp;
-
-  wire [HALF_W:0] num_lo = {1'b0, term_c[HALF_W-1:0]} + {1'b0, ~term_a[HALF_W-1:0]} + 1'b1;
-  wire [HALF_W:0] sum_lo = {1'b0, term_c[HALF_W-1:0]} + {1'b0, term_a[HALF_W-1:0]};
-  wire [HALF_W-1:0] num_hi = term_c[DET_DIV_W-1:HALF_W] + ~term_a[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f1_num_cy};
-  wire [HALF_W-1:0] sum_hi = term_c[DET_DIV_W-1:HALF_W] + term_a[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f1_sum_cy};
-  wire [HALF_W:0] den_lo = {1'b0, term_b4[HALF_W-1:0]} + {1'b0, ~f2_sum2[HALF_W-1:0]} + 1'b1;
-  wire [HALF_W:0] neg_lo = {1'b0, ~f2_num[HALF_W-1:0]} + 1'b1;
-  wire [HALF_W-1:0] den_hi = term_b4[DET_DIV_W-1:HALF_W] + ~f2_sum2[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f3_den_cy};
-  wire [HALF_W-1:0] neg_hi = ~f2_num[DET_DIV_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, f3_neg_cy};
-  wire [DET_DIV_W-1:0] abs2 = {f4_abs[DET_DIV_W-2:0], 1'b0};
-  wire [HALF_W:0] cmp_lo = {1'b0, abs2[HALF_W-1:0]} + {1'b0, ~f4_den2[HALF_W-1:0]} + 1'b1;
-  wire [HALF_W:0] cmp_hi = {1'b0, f5_abs2_hi} + {1'b0, ~f5_den2_hi} + {{HALF_W{1'b0}}, f5_cmp_cy};
-
-  always @(posedge clk) begin
-    f1_num_lo  <= num_lo[HALF_W-1:0];
-    f1_num_cy  <= num_lo[HALF_W];
-    f1_sum_lo  <= sum_lo[HALF_W-1:0];
-    f1_sum_cy  <= sum_lo[HALF_W];
-    f2_num     <= {num_hi, f1_num_lo};
-    f2_sum2    <= {sum_hi[HALF_W-2:0], f1_sum_lo, 1'b0};
-    f3_den_lo  <= den_lo[HALF_W-1:0];
-    f3_den_cy  <= den_lo[HALF_W];
-    f3_neg_lo  <= neg_lo[HALF_W-1:0];
-    f3_neg_cy  <= neg_lo[HALF_W];
-    f4_den2    <= {den_hi, f3_den_lo};
-    f4_abs     <= f2_num[DET_DIV_W-1] ? {neg_hi, f3_neg_lo} : f2_num;
-    f4_neg     <= f2_num[DET_DIV_W-1];
-    f4_zero    <= f2_num == {DET_DIV_W{1'b0}};
-    f5_cmp_cy  <= cmp_lo[HALF_W];
-    f5_den_pos <= !f4_den2[DET_DIV_W-1] && f4_den2 != {DET_DIV_W{1'b0}};
-    f5_den2_hi <= f4_den2[DET_DIV_W-1:HALF_W];
-    f5_abs2_hi <= abs2[DET_DIV_W-1:HALF_W];
-    f6_clamp   <= !f5_den_pos || cmp_hi[HALF_W];
-  end
-
-  wire clamp = f6_clamp;
-  wire [DET_DIV_W-1:0] num_abs = f4_abs;
-  wire [DET_DIV_W-1:0] frac_den2 = f4_den2;
+  wire best_valid;
+  wire [DET_TAU_W-1:0] best_tau;
+  wire f4_neg;
+  wire f4_zero;
+  wire clamp;
   wire div_done;
   wire [7:0] div_q;
   reg frac_neg;
   reg div_go;
 
-  dbd_det_div u_div (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (div_go),
-      .dividend(num_abs),
-      .divisor (frac_den2),
-      .done    (div_done),
-      .quotient(div_q)
+  dbd_det_peak u_peak (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (start_window),
+      .in_valid  (hyp_valid),
+      .in_tau    (hyp_tau),
+      .in_g      (hyp_g),
+      .in_pass   (hyp_pass),
+      .win       (w_win),
+      .div_go    (div_go),
+      .best_valid(best_valid),
+      .best_tau  (best_tau),
+      .f4_neg    (f4_neg),
+      .f4_zero   (f4_zero),
+      .frac_clamp(clamp),
+      .div_done  (div_done),
+      .div_q     (div_q)
   );
 
   // RESULT
@@ -657,7 +554,7 @@ module dbd_det_acq (
           end
         end
         ST_WAIT: begin
-          if (out_valid && out_last) begin
+          if (hyp_valid && hyp_last) begin
             drain <= FRAC_CLOCKS;
             state <= ST_FRAC;
           end
@@ -709,7 +606,7 @@ module dbd_det_acq (
             if (evt_code == DBD_EVT_DETECT) begin
               slot_write              <= 1'b1;
               last_end_valid[w_index] <= 1'b1;
-              last_end[w_index]       <= n_det + {24'd0, w_l0, 1'b0};
+              last_end[w_index]       <= n_det + {24'd0, corr_l0, 1'b0};
             end
           end
         end
