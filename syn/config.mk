@@ -35,10 +35,10 @@ LAYOUT_LIST_lre_cordic = lre
 LAYOUT_LIST_lre_lane = lre
 LAYOUT_LIST_lre_conj_mult = lre
 
-# ABC's speed script buffers the wide arithmetic of lre and trk until buffers are over half of
-# the cells (107,725 of 203,617 in lre), so their runs map for area and leave buffering and
-# sizing to the timing repair of the flow.
-ABC_AREA_UNITS = trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
+# ABC's speed script buffers the wide arithmetic of lre, trk and the det correlator until buffers
+# are over half of the cells (107,725 of 203,617 in lre, 51,392 of 100,915 in the correlator at
+# 31 taps), so their runs map for area and leave buffering and sizing to the timing repair of the flow.
+ABC_AREA_UNITS = trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult det_taps det_metric
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
 
@@ -59,9 +59,15 @@ LAYOUT_LIST_dmp_metric = dmp
 LAYOUT_LIST_dmp_demap = dmp
 
 # det: each shared engine is near or past the limit alone, so det is laid out module by module.
-# det_acq: two carriers and a correlator for L0 = 32, which is still past the limit.
+# The unit top holds only instances and wires. The correlator alone is 81,200 cells at 15 taps,
+# so its tap array and its metric run alone, the tap array with 15 of its 95 taps, because every
+# tap is the same delay pair, term select and adder input.
+LAYOUT_LIST_det_taps = det
+LAYOUT_DEFINES_det_taps = -D DBD_LAYOUT_DET_TAPS=15
+LAYOUT_LIST_det_metric = det
 LAYOUT_LIST_det_acq = det
-LAYOUT_DEFINES_det_acq = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_DET_TAPS=31
+LAYOUT_LIST_det_regs = det
+LAYOUT_LIST_det_sym = det
 # det_interp: the on-time point only, because the mid-point is the same circuit.
 LAYOUT_LIST_det_interp = det
 LAYOUT_DEFINES_det_interp = -D DBD_LAYOUT_DET_POINTS=1
