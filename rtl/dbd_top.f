@@ -53,6 +53,7 @@ rtl/trk/dbd_trk_wr.v
 rtl/trk/dbd_trk_rd.v
 rtl/trk/dbd_trk_est.v
 rtl/trk/dbd_trk_rot.v
+rtl/trk/dbd_trk_store.v
 rtl/trk/dbd_trk.v
 rtl/dmp/dbd_dmp_ring_rom.v
 rtl/dmp/dbd_dmp_proj.v

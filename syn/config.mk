@@ -25,7 +25,8 @@ LAYOUT_UNITS = hdr btp
 # synthesizes to 55,755 cells even with 2 of its 8 lanes), so their sub-units are laid out one
 # by one at full size. The CORDIC at the top of trk is the same module as the one inside
 # trk_est, and lre_conj_mult takes the default parameters, which are those of the estimator's
-# phase pass.
+# phase pass. trk_store holds the rest of the trk top, its symbol store macros included.
+LAYOUT_LIST_trk_store = trk
 LAYOUT_LIST_trk_est = trk
 LAYOUT_LIST_trk_rd = trk
 LAYOUT_LIST_trk_rot = trk
@@ -38,7 +39,7 @@ LAYOUT_LIST_lre_conj_mult = lre
 # ABC's speed script buffers the wide arithmetic of lre and trk until buffers are over half of
 # the cells (107,725 of 203,617 in lre), so their runs map for area and leave buffering and
 # sizing to the timing repair of the flow.
-ABC_AREA_UNITS = trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
+ABC_AREA_UNITS = trk_store trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
 

@@ -63,10 +63,10 @@ module dbd_trk (
   output wire [DBD_SAMP_W-1:0] trk_seg_q;
   output wire [DBD_MC_W-1:0] trk_seg_mc;
   output wire [DBD_SCALE_W-1:0] trk_seg_scale;
-  output reg trk_bend_valid;
-  output reg [DBD_CAR_W-1:0] trk_bend_car;
-  output reg [DBD_END_W-1:0] trk_bend_code;
-  output reg [DBD_ESNO_W-1:0] trk_bend_esno;
+  output wire trk_bend_valid;
+  output wire [DBD_CAR_W-1:0] trk_bend_car;
+  output wire [DBD_END_W-1:0] trk_bend_code;
+  output wire [DBD_ESNO_W-1:0] trk_bend_esno;
 
   // WRITE SIDE
   wire store_we;
@@ -106,32 +106,61 @@ module dbd_trk (
       .ev_partial(ev_partial)
   );
 
-  // SYMBOL STORE
+  // SYMBOL STORE AND RESULTS
   wire store_re;
   wire [TRK_STORE_AW-1:0] store_raddr;
   wire [TRK_STORE_W-1:0] store_rdata;
-
-  dbd_ram_1r1w #(
-      .DEPTH(TRK_STORE_DEPTH),
-      .WIDTH(TRK_STORE_W),
-      .AW(TRK_STORE_AW)
-  ) u_store (
-      .clk(clk),
-      .ram_re(store_re),
-      .ram_raddr(store_raddr),
-      .ram_rdata(store_rdata),
-      .ram_we(store_we),
-      .ram_waddr(store_waddr),
-      .ram_wdata(store_wdata)
-  );
-
-  // BLOCK MEASUREMENT
-  // Every unit event goes through the CORDIC, so units reach their queue in stream order.
   wire blk_valid;
   wire [TRK_PHASE_W-1:0] blk_phase;
   wire [TRK_MAG_W-1:0] blk_mag;
   wire [EV_TAG_W-1:0] blk_tag;
+  wire [DBD_CAR_W-1:0] push_car;
+  wire unit_push_valid;
+  wire [TRK_UNIT_W-1:0] unit_push_entry;
+  wire pilot_push_valid;
+  wire [PILOT_W-1:0] pilot_push_data;
+  wire [RESULT_W-1:0] result_push_data;
+  wire est_out_valid;
+  wire est_out_hdr;
+  wire [DBD_CAR_W-1:0] est_out_car;
+  wire [DBD_END_W-1:0] est_out_code;
+  wire [DBD_ESNO_W-1:0] est_out_esno;
 
+  dbd_trk_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .store_we(store_we),
+      .store_waddr(store_waddr),
+      .store_wdata(store_wdata),
+      .store_re(store_re),
+      .store_raddr(store_raddr),
+      .store_rdata(store_rdata),
+      .blk_valid(blk_valid),
+      .blk_phase(blk_phase),
+      .blk_mag(blk_mag),
+      .blk_tag(blk_tag),
+      .hdr_res_car(hdr_res_car),
+      .hdr_res_bits(hdr_res_bits),
+      .hdr_res_mc(hdr_res_mc),
+      .push_car(push_car),
+      .unit_push_valid(unit_push_valid),
+      .unit_push_entry(unit_push_entry),
+      .pilot_push_valid(pilot_push_valid),
+      .pilot_push_data(pilot_push_data),
+      .result_push_data(result_push_data),
+      .est_out_valid(est_out_valid),
+      .est_out_hdr(est_out_hdr),
+      .est_out_car(est_out_car),
+      .est_out_code(est_out_code),
+      .est_out_esno(est_out_esno),
+      .trk_bend_valid(trk_bend_valid),
+      .trk_bend_car(trk_bend_car),
+      .trk_bend_code(trk_bend_code),
+      .trk_bend_esno(trk_bend_esno)
+  );
+
+  // BLOCK MEASUREMENT
+  // Every unit event goes through the CORDIC, so units reach their queue in stream order.
   dbd_trk_cordic #(
       .TAG_W(EV_TAG_W)
   ) u_cordic (
@@ -147,49 +176,6 @@ module dbd_trk (
       .out_tag(blk_tag)
   );
 
-  wire [1:0] blk_type;
-  wire [DBD_CAR_W-1:0] blk_car;
-  wire [TRK_PRE_E_W-1:0] blk_energy;
-  wire [TRK_PRE_N_W-1:0] blk_count;
-  wire [DBD_END_W-1:0] blk_code;
-  wire [TRK_PART_W-1:0] blk_partial;
-
-  assign {blk_type, blk_car, blk_energy, blk_count, blk_code, blk_partial} = blk_tag;
-
-  // PREAMBLE STATISTICS
-  reg [TRK_MAG_W-1:0] pre_mag[0:DBD_NCAR-1];
-  reg [TRK_PRE_E_W-1:0] pre_energy[0:DBD_NCAR-1];
-  reg [TRK_PRE_N_W-1:0] pre_count[0:DBD_NCAR-1];
-
-  always @(posedge clk) begin
-    if (blk_valid && (blk_type == TRK_EV_PRE)) begin
-      pre_mag[blk_car] <= blk_mag;
-      pre_energy[blk_car] <= blk_energy;
-      pre_count[blk_car] <= blk_count;
-    end
-  end
-
-  // UNIT, PILOT AND HEADER RESULT PUSHES
-  wire unit_push_valid = blk_valid && (blk_type != TRK_EV_PRE);
-  reg [1:0] unit_type;
-
-  always @(*) begin
-    case (blk_type)
-      TRK_EV_PIL: unit_type = TRK_UNIT_SEG;
-      TRK_EV_HDR: unit_type = TRK_UNIT_HDR;
-      default: unit_type = TRK_UNIT_END;
-    endcase
-  end
-
-  wire [TRK_UNIT_W-1:0] unit_push_entry = {blk_partial, blk_code, unit_type};
-  wire pilot_push_valid = blk_valid && (blk_type == TRK_EV_PIL);
-  wire [PILOT_W-1:0] pilot_push_data = {
-    blk_phase, blk_mag[TRK_PIL_MAG_W-1:0], blk_energy[TRK_PIL_E_W-1:0]
-  };
-  wire [RESULT_W-1:0] result_push_data = {
-    hdr_res_bits, hdr_res_mc, pre_mag[hdr_res_car], pre_energy[hdr_res_car], pre_count[hdr_res_car]
-  };
-
   // READER
   wire est_in_valid;
   wire est_in_hdr;
@@ -202,19 +188,14 @@ module dbd_trk (
   wire [DBD_MC_W-1:0] est_in_mc;
   wire [DBD_END_W-1:0] est_in_code;
   wire est_in_none;
-  wire est_out_valid;
-  wire est_out_hdr;
-  wire [DBD_CAR_W-1:0] est_out_car;
   wire [TRK_PHASE_W-1:0] est_out_phase;
   wire [TRK_GAIN_W-1:0] est_out_gain;
   wire [TRK_SHIFT_W-1:0] est_out_shift;
   wire [DBD_SCALE_W-1:0] est_out_scale;
-  wire [DBD_ESNO_W-1:0] est_out_esno;
   wire [TRK_MSUM_W-1:0] est_out_msum;
   wire [TRK_PSUM_W-1:0] est_out_psum;
   wire [TRK_NSUM_W-1:0] est_out_nsum;
   wire [DBD_MC_W-1:0] est_out_mc;
-  wire [DBD_END_W-1:0] est_out_code;
   wire rot_valid;
   wire [DBD_CAR_W-1:0] rot_car;
   wire [5:0] rot_index;
@@ -235,10 +216,10 @@ module dbd_trk (
       .clk(clk),
       .rst_n(rst_n),
       .unit_push_valid(unit_push_valid),
-      .unit_push_car(blk_car),
+      .unit_push_car(push_car),
       .unit_push_entry(unit_push_entry),
       .pilot_push_valid(pilot_push_valid),
-      .pilot_push_car(blk_car),
+      .pilot_push_car(push_car),
       .pilot_push_data(pilot_push_data),
       .result_push_valid(hdr_res_valid),
       .result_push_car(hdr_res_car),
@@ -344,20 +325,5 @@ module dbd_trk (
       .trk_seg_mc(trk_seg_mc),
       .trk_seg_scale(trk_seg_scale)
   );
-
-  // BURST ENDS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_bend_valid <= 1'b0;
-      trk_bend_car   <= {DBD_CAR_W{1'b0}};
-      trk_bend_code  <= DBD_END_DONE;
-      trk_bend_esno  <= {DBD_ESNO_W{1'b0}};
-    end else begin
-      trk_bend_valid <= est_out_valid && !est_out_hdr;
-      trk_bend_car   <= est_out_car;
-      trk_bend_code  <= est_out_code;
-      trk_bend_esno  <= est_out_esno;
-    end
-  end
 
 endmodule
