@@ -35,8 +35,12 @@ rtl/lre/dbd_lre_sincos.v
 rtl/lre/dbd_lre_norm.v
 rtl/lre/dbd_lre_cordic.v
 rtl/lre/dbd_lre_lane.v
+rtl/lre/dbd_lre_corr.v
+rtl/lre/dbd_lre_weigh.v
+rtl/lre/dbd_lre_phase.v
 rtl/lre/dbd_lre_engine.v
 rtl/lre/dbd_lre_queue.v
+rtl/lre/dbd_lre_buf.v
 rtl/lre/dbd_lre_derot.v
 rtl/lre/dbd_lre.v
 rtl/hdr/dbd_hdr_fht.v

@@ -9,7 +9,11 @@ rtl/lre/dbd_lre_sincos.v
 rtl/lre/dbd_lre_norm.v
 rtl/lre/dbd_lre_cordic.v
 rtl/lre/dbd_lre_lane.v
+rtl/lre/dbd_lre_corr.v
+rtl/lre/dbd_lre_weigh.v
+rtl/lre/dbd_lre_phase.v
 rtl/lre/dbd_lre_engine.v
 rtl/lre/dbd_lre_queue.v
+rtl/lre/dbd_lre_buf.v
 rtl/lre/dbd_lre_derot.v
 rtl/lre/dbd_lre.v
