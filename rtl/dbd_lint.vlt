@@ -106,9 +106,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mf/dbd_mf_rrc.v" -match "*'round_q'*"
 
 // LRE
 // Rounding bits below the result are dropped after the add.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_engine.v" -match "*'freq_rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_ctrl.v" -match "*'freq_rounded'*"
 // Rounding bits below the result are dropped after the add.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_engine.v" -match "*'phase_rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_ctrl.v" -match "*'phase_rounded'*"
 // The normalized value has at most 22 significant bits, so the top bits are dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lre/dbd_lre_cordic.v" -match "*'norm_x'*"
 // The normalized value has at most 22 significant bits, so the top bits are dropped.

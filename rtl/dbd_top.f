@@ -38,6 +38,7 @@ rtl/lre/dbd_lre_lane.v
 rtl/lre/dbd_lre_corr.v
 rtl/lre/dbd_lre_weigh.v
 rtl/lre/dbd_lre_phase.v
+rtl/lre/dbd_lre_ctrl.v
 rtl/lre/dbd_lre_engine.v
 rtl/lre/dbd_lre_queue.v
 rtl/lre/dbd_lre_buf.v

@@ -36,8 +36,10 @@ LAYOUT_LIST_lre_cordic = lre
 LAYOUT_LIST_lre_lane = lre
 LAYOUT_LIST_lre_conj_mult = lre
 LAYOUT_LIST_lre_buf = lre
-LAYOUT_LIST_lre_engine = lre
+LAYOUT_DEFINES_lre_buf = -D DBD_LAYOUT_LRE_BUF_DEPTH=32
+LAYOUT_LIST_lre_ctrl = lre
 LAYOUT_LIST_lre_corr = lre
+LAYOUT_DEFINES_lre_corr = -D DBD_LAYOUT_LRE_LANES=2
 LAYOUT_LIST_lre_weigh = lre
 LAYOUT_LIST_lre_phase = lre
 
@@ -45,7 +47,7 @@ LAYOUT_LIST_lre_phase = lre
 # the cells (107,725 of 203,617 in lre), so their runs map for area and leave buffering and
 # sizing to the timing repair of the flow.
 ABC_AREA_UNITS = trk_store trk_est trk_rd trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult \
-  lre_buf lre_engine lre_corr lre_weigh lre_phase
+  lre_buf lre_ctrl lre_corr lre_weigh lre_phase
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
 

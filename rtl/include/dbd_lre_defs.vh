@@ -3,13 +3,25 @@
 // PREAMBLE BUFFERS
 localparam LRE_NBUF       = 2;
 localparam LRE_BUF_AW     = 7;     // 96 entries
+// A layout run may set fewer buffer entries from syn/config.mk. The address width stays at
+// full size, so the decode and the ports do not change.
+`ifdef DBD_LAYOUT_LRE_BUF_DEPTH
+localparam LRE_BUF_DEPTH  = `DBD_LAYOUT_LRE_BUF_DEPTH;
+`else
 localparam LRE_BUF_DEPTH  = 96;
+`endif
 localparam LRE_BUF_W      = 34;    // {tag, q, i}
 localparam LRE_EXP_W      = 4;     // block exponent e
 localparam LRE_MAG_W      = 16;    // largest |i| or |q|, up to 32768
 
 // CORRELATOR
+// The layout run of the correlator alone may set fewer lanes from syn/config.mk. The
+// sequencer and the weighting step assume 8 lanes, so no run that holds them may set it.
+`ifdef DBD_LAYOUT_LRE_LANES
+localparam LRE_LANES      = `DBD_LAYOUT_LRE_LANES;
+`else
 localparam LRE_LANES      = 8;
+`endif
 localparam LRE_WQ_W       = 10;    // normalized preamble component
 localparam LRE_WQ_MAX     = 511;
 localparam LRE_PROD_W     = 20;    // lane product, one part
