@@ -21,11 +21,15 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
 LAYOUT_UNITS = hdr btp
 
-# lre and trk: their shared engines alone are past 40,000 cells (the lre estimator engine
-# synthesizes to 55,755 cells even with 2 of its 8 lanes), so their sub-units are laid out one
-# by one at full size. The CORDIC at the top of trk is the same module as the one inside
-# trk_est, and lre_conj_mult takes the default parameters, which are those of the estimator's
-# phase pass. trk_store holds the rest of the trk top, its symbol store macros included.
+# lre and trk: their shared engines alone are past 40,000 cells, so their parts are laid out one
+# by one. The CORDIC at the top of trk is the same module as the one inside trk_est, and
+# trk_store holds the rest of the trk top with its two symbol store macros. The lre engine runs
+# as lre_ctrl, lre_corr, lre_weigh and lre_phase, and the lre top as lre_buf (preamble buffers,
+# replay and the forward queue with its two macros). The preamble buffers are flop arrays, so
+# lre_buf keeps 32 of their 96 entries (96,454 cells at full depth), and lre_corr keeps 4 of its
+# 8 identical lanes (78,778 cells with 8). lre_cordic, lre_lane and lre_conj_mult are parts of
+# lre_ctrl, lre_corr and lre_phase, and lre_conj_mult takes the default parameters, which are
+# those of the estimator's phase pass.
 LAYOUT_LIST_trk_store = trk
 LAYOUT_LIST_trk_est = trk
 LAYOUT_LIST_trk_rd = trk
@@ -39,7 +43,7 @@ LAYOUT_LIST_lre_buf = lre
 LAYOUT_DEFINES_lre_buf = -D DBD_LAYOUT_LRE_BUF_DEPTH=32
 LAYOUT_LIST_lre_ctrl = lre
 LAYOUT_LIST_lre_corr = lre
-LAYOUT_DEFINES_lre_corr = -D DBD_LAYOUT_LRE_LANES=2
+LAYOUT_DEFINES_lre_corr = -D DBD_LAYOUT_LRE_LANES=4
 LAYOUT_LIST_lre_weigh = lre
 LAYOUT_LIST_lre_phase = lre
 
