@@ -33,7 +33,7 @@ We exclude only code that no legal stimulus can reach:
 
 * the ``default`` item of a constant table whose ``case`` lists every index value (interpolator, sine, tracking, weight and ring-ratio tables),
 * the ``default`` of ``atan_step`` in the tracking CORDIC, which is called only with listed stage numbers,
-* the ``default`` of a state machine whose state register only ever holds listed states (``dbd_lre_engine``, ``dbd_lre_cordic``, ``dbd_hdr_fht``).
+* the ``default`` of a state machine whose state register only ever holds listed states (``dbd_lre_ctrl``, ``dbd_lre_cordic``, ``dbd_hdr_fht``).
 
 Rows of a table that a test can select, such as the 16APSK ring ratios of ``dbd_dmp_ring_rom``, are never excluded. The dmp seed ``every_ring`` selects every ratio.
 
