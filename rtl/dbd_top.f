@@ -40,8 +40,13 @@ rtl/lre/dbd_lre_sincos.v
 rtl/lre/dbd_lre_norm.v
 rtl/lre/dbd_lre_cordic.v
 rtl/lre/dbd_lre_lane.v
+rtl/lre/dbd_lre_corr.v
+rtl/lre/dbd_lre_weigh.v
+rtl/lre/dbd_lre_phase.v
+rtl/lre/dbd_lre_ctrl.v
 rtl/lre/dbd_lre_engine.v
 rtl/lre/dbd_lre_queue.v
+rtl/lre/dbd_lre_buf.v
 rtl/lre/dbd_lre_derot.v
 rtl/lre/dbd_lre.v
 rtl/hdr/dbd_hdr_fht.v
@@ -62,6 +67,7 @@ rtl/trk/dbd_trk_rd_req.v
 rtl/trk/dbd_trk_rd.v
 rtl/trk/dbd_trk_est.v
 rtl/trk/dbd_trk_rot.v
+rtl/trk/dbd_trk_store.v
 rtl/trk/dbd_trk.v
 rtl/dmp/dbd_dmp_ring_rom.v
 rtl/dmp/dbd_dmp_proj.v

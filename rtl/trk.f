@@ -14,4 +14,5 @@ rtl/trk/dbd_trk_rd_req.v
 rtl/trk/dbd_trk_rd.v
 rtl/trk/dbd_trk_est.v
 rtl/trk/dbd_trk_rot.v
+rtl/trk/dbd_trk_store.v
 rtl/trk/dbd_trk.v

@@ -21,11 +21,15 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
 LAYOUT_UNITS = hdr btp
 
-# lre and trk: their shared engines alone are past 40,000 cells (the lre estimator engine
-# synthesizes to 55,755 cells even with 2 of its 8 lanes), so their sub-units are laid out one
-# by one at full size. The CORDIC at the top of trk is the same module as the one inside
-# trk_est, and lre_conj_mult takes the default parameters, which are those of the estimator's
-# phase pass.
+# lre and trk: their shared engines alone are past 40,000 cells, so their parts are laid out one
+# by one. The CORDIC at the top of trk is the same module as the one inside trk_est, and
+# trk_store holds the rest of the trk top with its two symbol store macros. The lre engine runs
+# as lre_ctrl, lre_corr, lre_weigh and lre_phase, and the lre top as lre_buf (preamble buffers,
+# replay and the forward queue with its two macros). The preamble buffers are flop arrays, so
+# lre_buf keeps 32 of their 96 entries (96,454 cells at full depth), and lre_corr keeps 4 of its
+# 8 identical lanes (78,778 cells with 8). The CORDIC, the lanes and the conjugate multiplier
+# are laid out inside lre_ctrl, lre_corr and lre_phase.
+LAYOUT_LIST_trk_store = trk
 LAYOUT_LIST_trk_est = trk
 LAYOUT_LIST_trk_rd_sched = trk
 LAYOUT_LIST_trk_rd_burst = trk
@@ -37,14 +41,18 @@ LAYOUT_DEFINES_trk_rd_sched = -D DBD_LAYOUT_NCAR=4
 LAYOUT_LIST_trk_rot = trk
 LAYOUT_LIST_trk_wr = trk
 LAYOUT_LIST_lre_derot = lre
-LAYOUT_LIST_lre_cordic = lre
-LAYOUT_LIST_lre_lane = lre
-LAYOUT_LIST_lre_conj_mult = lre
+LAYOUT_LIST_lre_buf = lre
+LAYOUT_DEFINES_lre_buf = -D DBD_LAYOUT_LRE_BUF_DEPTH=32
+LAYOUT_LIST_lre_ctrl = lre
+LAYOUT_LIST_lre_corr = lre
+LAYOUT_DEFINES_lre_corr = -D DBD_LAYOUT_LRE_LANES=4
+LAYOUT_LIST_lre_weigh = lre
+LAYOUT_LIST_lre_phase = lre
 
 # ABC's speed script buffers the wide arithmetic of lre, trk and the det correlator until buffers
 # are over half of the cells (107,725 of 203,617 in lre, 51,392 of 100,915 in the correlator at
 # 31 taps), so their runs map for area and leave buffering and sizing to the timing repair of the flow.
-ABC_AREA_UNITS = trk_est trk_rd_sched trk_rd_burst trk_rd_hdr trk_rd_req trk_rot trk_wr lre_derot lre_cordic lre_lane lre_conj_mult det_taps det_metric
+ABC_AREA_UNITS = trk_store trk_est trk_rd_sched trk_rd_burst trk_rd_hdr trk_rd_req trk_rot trk_wr lre_derot lre_buf lre_ctrl lre_corr lre_weigh lre_phase det_taps det_metric
 export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 
 
