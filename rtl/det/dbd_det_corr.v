@@ -487,8 +487,11 @@ module dbd_det_corr (
   reg [PART_W-1:0] e9_lo;
   reg e9_cy;
   reg [DET_G_W-1:0] e9_g;
+  reg [PART_W-1:0] e10_lo;
   reg [PART_W-1:0] e10_mid;
   reg e10_cy;
+  reg [ETAP_W-1:2*PART_W] e10_s_hi;
+  reg [ETAP_W-1:2*PART_W] e10_c_hi;
   reg [DET_G_W-1:0] e10_g;
   reg [DET_G_W-1:0] e11_t;
   reg [DET_G_W-1:0] e11_g;
@@ -496,21 +499,25 @@ module dbd_det_corr (
   wire [PART_W:0] t_lo = {1'b0, t_s2[PART_W-1:0]} + {1'b0, t_c2[PART_W-1:0]};
   wire [PART_W:0] t_mid = {1'b0, e9_s[2*PART_W-1:PART_W]} + {1'b0, e9_c[2*PART_W-1:PART_W]}
                         + {{PART_W{1'b0}}, e9_cy};
-  wire [PART_W:0] t_hi = {1'b0, e9_s[ETAP_W-1:2*PART_W]} + {1'b0, e9_c[ETAP_W-1:2*PART_W]}
-                       + {{PART_W{1'b0}}, e10_cy};
-  wire [ETAP_W-1:0] eta_p = {t_hi[PART_W-1:0], e10_mid, e9_lo};
+  // The low part and the high words are carried a clock further, so that all three parts of
+  // eta P^2 belong to the hypothesis whose middle part is in e10.
+  wire [PART_W:0] t_hi = {1'b0, e10_s_hi} + {1'b0, e10_c_hi} + {{PART_W{1'b0}}, e10_cy};
+  wire [ETAP_W-1:0] eta_p = {t_hi[PART_W-1:0], e10_mid, e10_lo};
 
   always @(posedge clk) begin
-    e9_s    <= t_s2[ETAP_W-1:PART_W];
-    e9_c    <= t_c2[ETAP_W-1:PART_W];
-    e9_lo   <= t_lo[PART_W-1:0];
-    e9_cy   <= t_lo[PART_W];
-    e9_g    <= e8_g;
-    e10_mid <= t_mid[PART_W-1:0];
-    e10_cy  <= t_mid[PART_W];
-    e10_g   <= e9_g;
-    e11_t   <= eta_p[ETAP_W-1:16];
-    e11_g   <= e10_g;
+    e9_s     <= t_s2[ETAP_W-1:PART_W];
+    e9_c     <= t_c2[ETAP_W-1:PART_W];
+    e9_lo    <= t_lo[PART_W-1:0];
+    e9_cy    <= t_lo[PART_W];
+    e9_g     <= e8_g;
+    e10_lo   <= e9_lo;
+    e10_mid  <= t_mid[PART_W-1:0];
+    e10_cy   <= t_mid[PART_W];
+    e10_s_hi <= e9_s[ETAP_W-1:2*PART_W];
+    e10_c_hi <= e9_c[ETAP_W-1:2*PART_W];
+    e10_g    <= e9_g;
+    e11_t    <= eta_p[ETAP_W-1:16];
+    e11_g    <= e10_g;
   end
 
   // G >= T, compared in two halves
