@@ -15,6 +15,7 @@ HDR_SYMBOLS = 32
 CLOCK_HZ = 80e6
 MC_QPSK = (1 << 16) | (3 << 2)                  # QPSK, code 3, short
 MC_APSK = (1 << 16) | (90 << 6) | (6 << 2) | 2    # 16APSK, code 6, short
+EMPTY_WINDOWS = 48
 
 
 @dataclass
@@ -191,6 +192,17 @@ def directed(seed_name, rng):
                                     freq=float(rng.uniform(-0.002, 0.002))))
             start += lane.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK) + 10
         return [lane], int(lane.bursts[-1].at) + 2 * (lane.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 200
+    if seed_name == 'empty_windows':
+        # noise of 100 LSB rms per part and no burst, so only the threshold decides each window
+        lane = Lane(0, CLOCK_HZ / (2 * 3e6), 32, 2, 1, 0, 500, 0xA8, 1000.0 * np.sqrt(2), esno=20.0, fdelay=23,
+                    markers={1: 13})
+        start = 20
+        for slot in range(EMPTY_WINDOWS):
+            at = det.nominal_position(lane.markers[1], start, lane.fdelay)
+            lane.bursts.append(Plan(lane.car, slot % 8, slot, at, 0, MC_QPSK, passes=False, present=False,
+                                    start=start))
+            start += 160
+        return [lane], int(lane.bursts[-1].at) + 2000
     if seed_name == 'before_first':
         lane = Lane(1, CLOCK_HZ / (2 * 0.25e6), 32, 16, 2, 0, 128, 0x98, 6000, markers={1: 13})
         at = 29.3
@@ -262,7 +274,7 @@ def build(seed_name):
     for lane in lanes:
         lane.count = lane.count or length
     uw = gen.uw_table('uw_table')
-    eta = 0x3000
+    eta = 0x4000 if seed_name == 'empty_windows' else 0x3000
     lines = []
     clock = 0
 
@@ -589,6 +601,14 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
         for burst in lane.bursts:
             acq = outcomes[id(burst)][2]
             require(abs(acq.n_det + acq.delta / 256.0 - burst.at) < 1.0, 'burst %d found at its preamble' % burst.slot)
+    elif seed_name == 'empty_windows':
+        lane = lanes[0]
+        noise = lane.amplitude / np.sqrt(2 * 10 ** (lane.esno / 10.0))
+        codes = [outcomes[id(b)][0] for b in lane.bursts]
+        require(abs(noise - 100) < 1 and not any(b.present for b in lane.bursts), 'noise of 100 LSB, no burst')
+        require(codes.count(det.EVT_DETECT) >= 4 and codes.count(det.EVT_NO_DETECT) >= 4,
+                'empty windows both detected and not detected')
+        require(all(outcomes[id(b)][1] in (None, det.END_REJECT) for b in lane.bursts), 'no header passes')
     elif seed_name == 'before_first':
         lane = lanes[0]
         first, second = lane.bursts
