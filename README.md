@@ -130,20 +130,22 @@ The block has no failing endpoint (total negative slack 0). Its worst path is in
 
 Every unit goes through the stock OpenROAD flow with `make pnr UNIT=x`, from `syn/config.mk` and `syn/constraint.sdc` (slow and fast corners, 80 MHz, separate minimum and maximum delays on every port). A unit under 40,000 cells runs whole. A larger unit runs at a reduced size or as its sub-units, set only in `syn/config.mk` (the `DBD_LAYOUT_` macros of the include files and the `LAYOUT_LIST_` lines), so the RTL default stays full size. A sub-unit run gives its ports the unit port budgets, which is pessimistic where a flop inside the unit drives the port.
 
+The port budgets are measured from the clock at one flop of the design (`-reference_pin`), because the flop at the other end of a port sits on the same balanced clock tree. Measured from the clock port, as in the runs before this revision, every input needed the depth of the tree as hold delay (4,949 hold endpoints in sch), and that delay then ate the setup budget of paths from an input to an output.
+
 | Unit | Layout runs | Why they represent the full size |
 |---|---|---|
 | hdr, btp | whole unit | under 40,000 cells |
-| ddc | `ddc_hb`, the halfband engine of one slot with 2 of its 7 stages; `ddc_mixer`, the mixer of one slot | The 8 slots are identical. Each stage keeps its tap store and lane copies and the engine its full width. The 7-way stage read select becomes 2-way, so its full-size timing is from `make synth`. One slot with 2 stages is still 40,050 cells. |
-| mf | `mf_farrow`, one Farrow component; `mf_rrc`, 2 carriers and 9 taps | The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete. mf's control, calendar and input FIFOs are in no run and are timed by `make synth` only. mf is 217,273 cells even at 2 carriers. |
-| det | `det_interp` (on-time point only), `det_samp`, `det_ctx`, `det_gardner`, `det_buf`, `det_winq` at full size; `det_acq` at 2 carriers and 31 taps | The per-carrier modules run at full size. The interpolator's mid-point is the same circuit as its on-time point. The acquisition engine is still 122,077 cells in the flow's synthesis at its smallest setting and has no layout run. |
-| lre | `lre_derot`, `lre_cordic`, `lre_lane`, `lre_conj_mult`, each at full size | The estimator engine is 55,755 cells even with 2 of its 8 lanes, so its parts run alone. The unit top (preamble buffers, the forward queue and its two macros) has no run. |
-| trk | `trk_est`, `trk_rd`, `trk_rot`, `trk_wr`, each at full size | The shared CORDICs and multipliers are the bulk and have no size of their own. The unit top (symbol store and its two macros) has no run. |
+| ddc | `ddc`, the unit top with 1 of its 8 slots and 1 of 7 halfband stages; `ddc_hb`, the halfband engine of one slot with 2 stages; `ddc_mixer`, the mixer of one slot | The 8 slots are identical. Each stage keeps its tap store and lane copies and the engine its full width. The 7-way stage read select becomes 2-way, and the ADC bus and strobe reach 1 mixer instead of 8, so their full-size timing is from `make synth`. |
+| mf | `mf_ctl` (calendar, input FIFOs, Farrow phase, sample history, stage tags, output counts) at 6 of 8 carriers; `mf_farrow`, one Farrow component; `mf_rrc`, 2 carriers and 9 taps | `dbd_mf` holds only connections. Every per-carrier FIFO and register set of `mf_ctl` is the full-size one and the carrier index keeps its 3 bits (37,665 cells at 8 carriers). The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete. |
+| det | `det_taps` (the correlator's tap array, 15 of 95 taps), `det_metric`, `det_acq`, `det_regs`, `det_sym`, `det_samp`, `det_ctx`, `det_gardner`, `det_buf`, `det_winq` at full size, and `det_interp` (on-time point only) | The unit top holds only instances and wires. Every tap is the same delay pair, term select and adder input, and both adder levels keep their groups of 4. At 15 taps the final sum adds 1 group instead of 6, and the leaving-tap select of the power window has 16 inputs instead of 96, so their full-size timing is from `make synth`. The correlator's own pipeline control (input register, valid, last and offset delays, output register) is in no run and is timed by `make synth` only. The interpolator's mid-point is the same circuit as its on-time point. |
+| lre | `lre_buf` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries; `lre_corr` at 4 of 8 lanes; `lre_ctrl`, `lre_weigh`, `lre_phase`, `lre_derot` at full size | The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth); at 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by `make synth`. The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8. |
+| trk | `trk_store` (symbol store and its two macros, preamble statistics, burst-end register), `trk_est`, `trk_rot`, `trk_wr`, and the reader as `trk_rd_sched` at 4 carriers, `trk_rd_burst`, `trk_rd_hdr`, `trk_rd_req` at full size | The shared CORDICs and multipliers are the bulk and have no size of their own. The reader is 59,518 cells and its queue stage 41,180, nearly all per-carrier queue flops; at 4 carriers each queue, pointer set and RAM row is the full-size one, and the pick and read selects serve 4 entries instead of 8. |
 | dmp | `dmp_stage`, `dmp_proj`, `dmp_metric`, `dmp_demap`, the four modules of the unit, each at full size | Every path between the four modules starts and ends at a flop, so each run times all of its own paths. |
 | sch | 32 of the 128 descriptors | The LLR buffer (6 macros), its port, the page search, admission and the scheduler of 8 VNOs are full size. The per-descriptor arrays shrink and the descriptor search has 5 levels instead of 7, so its full-size timing is from `make synth`. |
 | ldpc | 8 of the 64 lanes | Each lane and its control copy per 4 lanes are the full-size ones, every RAM keeps its depth, and the matrix RAM, prefetch, issue and controller are full size. The rotators have 3 of their 6 levels and the CRC takes 8 bits per clock, so their full-size timing is from `make synth`. |
 | out | 2 VNOs and 2 carriers | Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. |
 
-The figures below are read from the final reports of each finished run by `make pnr_report` (router DRC from the detailed router, unrouted nets from the database, worst slack per corner by OpenSTA on the extracted parasitics). The flow's own reports give only the worst corner.
+`make pnr_report` reads the final reports of each finished run into the table below: router DRC from the detailed router, unrouted nets from the database, and the worst slack per corner by OpenSTA on the extracted parasitics, against this revision's `syn/constraint.sdc`. A run counts only if it was made from this revision's sources of the modules it holds and from the same flow settings, so a stale run fails the report.
 
 <!-- pnr table begin -->
 <!-- pnr table end -->
