@@ -240,3 +240,13 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - The product is formed from three 24 by 8 parts and summed in the next stage as before, so the due times are unchanged.
      - every ``unit btp`` seed, bit-exact to the model; ``make pnr UNIT=btp``
+   * - DR-46
+     - In noise-only windows at about 100 LSB rms and eta 0x4000, det detected 363 of 1,024 windows where the model detects 276 (top-level ``full_plan``). The threshold eta P^2 took its middle part from one hypothesis but its low part and high words from the next one in the pipeline. T is small there, so its low bits changed the decision and the peak. On real bursts G is far above T, so no record was affected.
+     - serious
+     - The low part and the high carry-save words are registered one more stage, so all three parts of eta P^2 belong to the same hypothesis. Latency is unchanged.
+     - ``unit det empty_windows`` (fails before the fix); top-level ``full_plan`` with ``dv/top/run_buses.sh``
+   * - DR-47
+     - Layout runs timed the ports from the clk port. After clock-tree synthesis every input then needed the depth of the tree as hold delay (4,949 hold endpoints and -0.34 ns left in sch), and that delay ate the setup budget of paths from an input to an output (hdr -0.02 ns, det_samp -0.15 ns, trk_est -0.12 ns).
+     - minor
+     - The port budgets are measured from the clock at one flop of the design (``-reference_pin``), which stands for the flop at the far end of the port on the same clock tree. ``make pnr_report`` times every run against the constraints of the revision it reports.
+     - ``make pnr`` (hold repaired at clock-tree synthesis in hdr, btp, sch and out)
