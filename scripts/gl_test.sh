@@ -51,13 +51,72 @@ done
 [ "$unit" = top ] && tb+=(dv/gl/dbd_gl_stubs.sv)
 echo "gl_test $unit: testbench ${tb[*]}" >"$out/files.txt"
 
+flags=(-j "${GL_JOBS:-2}" -O2 -Wno-fatal -Wno-lint -Wno-style --assert
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -Irtl/include -Idv/common)
+cells=(dv/gl/sg13g2_cells.v dv/models/*.sv)
+design=("$out/netlist.v")
 start=$SECONDS
-verilator --binary --timing --assert -j "${GL_JOBS:-2}" -O2 \
-  -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps \
-  -Irtl/include -Idv/common \
-  --top-module tb_top -Mdir "$obj" \
-  dv/gl/sg13g2_cells.v dv/models/*.sv "$out/wrapper.v" "$out/netlist.v" "${rtl[@]}" "${tb[@]}" \
+
+# UNIT LIBRARIES
+# A flat Verilator build of the whole block runs out of a 9 GB limit, and --hierarchical first
+# elaborates the whole design as well. Each unit of the block is therefore verilated on its own
+# into a library, and the top level links the libraries through their generated wrappers, as
+# --hierarchical does. The C++ is compiled lightly, because the models are large and run once.
+if [ "$unit" = top ]; then
+  # Verilator's module inlining counts the instances of a cell again for each instance, which is
+  # quadratic and held the ddc build in one loop for over 15 minutes. Each instance therefore
+  # names one of 256 identical copies of its cell, taken in turn.
+  copies=256
+  awk -v copies=$copies '
+    /^module / { name = $2; sub(/ *\(.*/, "", name); block = ""; inside = 1 }
+    inside { block = block $0 "\n" }
+    inside && /^endmodule/ {
+      for (c = 0; c < copies; c++) {
+        text = block
+        sub("^module " name " ", "module " name "__" c " ", text)
+        printf "%s\n", text
+      }
+      inside = 0
+    }
+  ' dv/gl/sg13g2_cells.v >"$out/cells.v"
+  cells=("$out/cells.v" dv/models/*.sv)
+
+  # one file per module of the netlist
+  mkdir -p "$out/parts"
+  awk -v dir="$out/parts" -v copies=$copies '
+    /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v" }
+    match($0, /^ *sg13g2_[a-z0-9_]+ /) {
+      cell = substr($0, 1, RSTART + RLENGTH - 2)
+      $0 = cell "__" (count[cell]++ % copies) substr($0, RSTART + RLENGTH - 1)
+    }
+    file != "" { print > file }
+    /^endmodule/ && file != "" { close(file); file = "" }
+  ' "$out/netlist.v"
+  [ -s "$out/parts/dbd_${unit}_netlist.v" ] || { echo "FAIL gl_test $unit: no top level in the netlist"; exit 1; }
+  design=("$out/parts/dbd_${unit}_netlist.v")
+  flags+=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+  # A library is kept in build/gl/lib and made again only when its netlist, models or flags change.
+  for part in ddc det mf lre trk sch hdr btp dmp ldpc out; do
+    module=dbd_$part
+    lib=$root/build/gl/lib/$part
+    [ -s "$out/parts/$module.v" ] || { echo "FAIL gl_test $unit: no $module in the netlist"; exit 1; }
+    key=$(cat "${cells[@]}" "$out/parts/$module.v" <(echo "${flags[*]}") | md5sum | cut -d" " -f1)
+    if [ "$(cat "$lib/key.txt" 2>/dev/null)" != "$key" ]; then
+      rm -rf "$lib"
+      verilator --cc --build --lib-create "$module" "${flags[@]}" --top-module "$module" -Mdir "$lib" \
+        "${cells[@]}" "$out/parts/$module.v" >"$out/build_$part.log" 2>&1 \
+        || { tail -40 "$out/build_$part.log"; echo "FAIL gl_test $unit: build of $module (memory limit ${mem_gb} GB)"; exit 1; }
+      [ -s "$lib/$module.sv" ] && [ -s "$lib/lib$module.a" ] \
+        || { echo "FAIL gl_test $unit: no library of $module, see $out/build_$part.log"; exit 1; }
+      echo "$key" >"$lib/key.txt"
+      echo "gl_test $unit: $module built at $((SECONDS - start)) s"
+    fi
+    design+=("$lib/$module.sv" "$lib/lib$module.a")
+  done
+fi
+
+verilator --binary --timing "${flags[@]}" --top-module tb_top -Mdir "$obj" \
+  "${cells[@]}" "$out/wrapper.v" "${design[@]}" "${rtl[@]}" "${tb[@]}" \
   >"$out/build.log" 2>&1 || { tail -40 "$out/build.log"; echo "FAIL gl_test $unit: build (memory limit ${mem_gb} GB)"; exit 1; }
 echo "gl_test $unit: built in $((SECONDS - start)) s"
 
