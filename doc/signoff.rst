@@ -84,6 +84,15 @@ The testbench's window accounting then compares the netlist's counters with the 
 With one unit as netlist, only the checkers bound into that unit are left out.
 We ran ``one_carrier_qpsk`` once on the RTL top with the stand-ins in place of the real checker and monitor, and it passed with the same 325 checks.
 
+The whole block does not fit in one Verilator build (see below), so with ``GL_UNIT=top`` the script builds it in parts:
+
+* The netlist is split into one file per module. Each of the eleven unit netlists is verilated on its own into a library (``--lib-create``), and the testbench is then built with the top-level netlist and the generated wrappers of the libraries. This is what ``--hierarchical`` does inside Verilator, without its first step over the whole design.
+* Every cell instance names one of 256 copies of its cell model, taken in turn. The copies have the text of ``dv/gl/sg13g2_cells.v`` under new names, so the cell functions are unchanged. Verilator's module inlining counts the instances of a module again for each instance, and with the 56,010 nand2 cells of ddc the build otherwise spent more than 15 minutes in that loop alone.
+* The generated C++ is compiled with ``-O1``, and its start-up code with ``-O0``, to shorten the compile.
+* The libraries are kept in ``build/gl/lib`` and made again only when their netlist, the cell models or the flags change.
+
+We checked the library flow on a netlist of a few of the same cells. The library links into a testbench built with ``--binary --timing``, its flops start from the random state that ``+verilator+rand+reset+2`` and the seed select, and its outputs follow the cell functions.
+
 What they do not check
 ----------------------
 
@@ -219,7 +228,13 @@ The build (``ivl``) holds the peak, and the simulation needs about a third of it
 
 Buffers are 54% of the cells of the units (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
 Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell, and the block linked without buffers (``scripts/gl_unbuffer.sh top``) has 1,057,562 cells, so it is expected to need about 10.5 GB.
-The run passes: the build held over 9 GB when last sampled and the simulation under 2 GB. The buffered block and ``make gl_test`` on the whole block have not been run. A Verilator build of a 17,000-cell unit netlist took about 40 minutes on the loaded machine, so the block build was not tried.
+The run passes: the build held over 9 GB when last sampled and the simulation under 2 GB. The buffered block has not been run.
+
+Verilator runs into the same limit on the block without buffers:
+
+* A flat build (the whole netlist in one ``verilator --binary``) stopped on a failed allocation at 9.4 GB under ``GL_MEM_GB=9``, after 18 minutes on the loaded machine.
+* With ``--hierarchical`` the first step reads and elaborates the whole design before it splits it. It grew at the same rate (6.8 GB after 8 minutes), so we stopped it.
+* The build of the ddc library alone held 4.3 GB when we stopped it, which was after module inlining.
 
 We also measured the PDK cell models against leaner cell libraries on a generated netlist of 50,000 cells (flops, nand2, inv, mux2 and a21oi):
 
