@@ -103,6 +103,7 @@ if [ "$unit" = top ]; then
     key=$(cat "${cells[@]}" "$out/parts/$module.v" <(echo "${flags[*]}") | md5sum | cut -d" " -f1)
     if [ "$(cat "$lib/key.txt" 2>/dev/null)" != "$key" ]; then
       rm -rf "$lib"
+      mkdir -p "$lib"
       verilator --cc --build --lib-create "$module" "${flags[@]}" --top-module "$module" -Mdir "$lib" \
         "${cells[@]}" "$out/parts/$module.v" >"$out/build_$part.log" 2>&1 \
         || { tail -40 "$out/build_$part.log"; echo "FAIL gl_test $unit: build of $module (memory limit ${mem_gb} GB)"; exit 1; }
