@@ -107,7 +107,9 @@ Results
 Every unit netlist of this revision passes ``make gl_reset`` inside the RTL top.
 ``make gl_test`` was run on the hdr and btp netlists and passes, with every record, counter and producer index compared with the model.
 The other nine units were not run through ``make gl_test``, because a Verilator build took about 40 minutes even for these two small netlists while the machine also ran layouts (a load average near 40 on 8 cores), and the larger units would take many hours.
-The whole block passes ``make gl_reset GL_BUFFERS=0``. It was not run through ``make gl_test`` (see below).
+The whole block passes ``make gl_reset GL_BUFFERS=0``.
+``make gl_test GL_BUFFERS=0`` on the whole block has not finished. Its libraries for hdr and btp were built from the netlists of this revision, and the other nine libraries, the testbench build and the run were not reached.
+The two libraries took 6 and 10 ms of CPU time per cell (hdr and btp), so the eleven libraries need roughly two CPU hours. Each job got about a quarter of a CPU on the loaded machine, so the build alone would take most of a day there.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
 .. list-table::
@@ -215,8 +217,15 @@ Memory is the peak resident size of the run, build times include the netlist wra
      - 2,390 s
      - 127 s
      - 0.7 GB
+   * - ``make gl_test GL_BUFFERS=0`` (whole block)
+     - top, 1,057,684 cell and macro instances without buffers
+     - not finished, hdr and btp libraries built
+     - hdr library 380 s, btp library 486 s
+     - not reached
+     - 0.43 GB per library
 
 The test netlists were written by ``make synth`` on this revision.
+The btp, dmp and ldpc netlists have changed since, with their RTL, and the unit rows above were not run again on them. The other eight unit netlists are unchanged.
 The hdr build of ``make gl_test`` finished, but the script failed after it because it was edited during the run, so the simulation was started by hand with the command and seed of the script.
 
 Memory and the whole block
