@@ -109,7 +109,7 @@ Every unit netlist of this revision passes ``make gl_reset`` inside the RTL top.
 The other nine units were not run through ``make gl_test``, because a Verilator build took about 40 minutes even for these two small netlists while the machine also ran layouts (a load average near 40 on 8 cores), and the larger units would take many hours.
 The whole block passes ``make gl_reset GL_BUFFERS=0``.
 ``make gl_test GL_BUFFERS=0`` on the whole block has not finished. Its libraries for hdr and btp were built from the netlists of this revision, and the other nine libraries, the testbench build and the run were not reached.
-The two libraries took 6 and 10 ms of CPU time per cell (hdr and btp), so the eleven libraries need roughly two CPU hours. Each job got about a quarter of a CPU on the loaded machine, so the build alone would take most of a day there.
+The two libraries took 6 and 10 ms of CPU time per cell (hdr and btp), so the eleven libraries need roughly two CPU hours. Each job got about a quarter of a CPU on the loaded machine, so the build alone would take about eight hours there.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
 .. list-table::
