@@ -84,7 +84,7 @@ The testbench's window accounting then compares the netlist's counters with the 
 With one unit as netlist, only the checkers bound into that unit are left out.
 We ran ``one_carrier_qpsk`` once on the RTL top with the stand-ins in place of the real checker and monitor, and it passed with the same 325 checks.
 
-The whole block does not fit in one Verilator build (see below), so with ``GL_UNIT=top`` the script builds it in parts:
+The whole block does not fit in one Verilator build within the 9 GB that the shared machine can spare (see below), so with ``GL_UNIT=top`` the script builds it in parts:
 
 * The netlist is split into one file per module. Each of the eleven unit netlists is verilated on its own into a library (``--lib-create``), and the testbench is then built with the top-level netlist and the generated wrappers of the libraries. This is what ``--hierarchical`` does inside Verilator, without its first step over the whole design.
 * Every cell instance names one of 256 copies of its cell model, taken in turn. The copies have the text of ``dv/gl/sg13g2_cells.v`` under new names, so the cell functions are unchanged. Verilator's module inlining counts the instances of a module again for each instance, and with the 56,010 nand2 cells of ddc the build otherwise spent more than 15 minutes in that loop alone.
@@ -108,7 +108,7 @@ Every unit netlist of this revision passes ``make gl_reset`` inside the RTL top.
 ``make gl_test`` was run on the hdr and btp netlists and passes, with every record, counter and producer index compared with the model.
 The other nine units were not run through ``make gl_test``, because a Verilator build took about 40 minutes even for these two small netlists while the machine also ran layouts (a load average near 40 on 8 cores), and the larger units would take many hours.
 The whole block passes ``make gl_reset GL_BUFFERS=0``.
-``make gl_test GL_BUFFERS=0`` on the whole block has not finished. Its libraries for hdr and btp were built from the netlists of this revision, and the other nine libraries, the testbench build and the run were not reached.
+``make gl_test GL_BUFFERS=0`` on the whole block has not finished. Its libraries for hdr and btp were built from the netlists of this revision with the commands and flags of the script, and the other nine libraries, the testbench build and the run were not reached.
 The two libraries took 6 and 10 ms of CPU time per cell (hdr and btp), so the eleven libraries need roughly two CPU hours. Each job got about a quarter of a CPU on the loaded machine, so the build alone would take about eight hours there.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
