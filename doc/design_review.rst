@@ -250,3 +250,13 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - The port budgets are measured from the clock at one flop of the design (``-reference_pin``), which stands for the flop at the far end of the port on the same clock tree. ``make pnr_report`` times every run against the constraints of the revision it reports.
      - ``make pnr`` (hold repaired at clock-tree synthesis in hdr, btp, sch and out)
+   * - DR-48
+     - The ldpc layout at 8 lanes failed setup by -0.47 ns after clock-tree synthesis at the slow corner. The matrix macro's read data (8.92 ns from its clock) still drove the whole fetch next-state logic: end of layer, wrap, next address, edge position and layer count.
+     - serious
+     - Every fetch register's next value is built for both states of the end-of-layer bit from registers only, and the bit selects in the last mux. The end address follows the address in flight until the end is known, so it no longer loads on the bit. Unit synthesis goes from +0.51 ns to +1.33 ns. Outputs are unchanged in every clock.
+     - every ``unit ldpc`` seed; ``backend throughput`` and ``backend isolation``; checker properties ``a_fetch_pos_full`` and ``a_fetch_layer_final``
+   * - DR-49
+     - Parts of five units were in no layout run: the det acquisition engine (122,077 cells at its smallest setting), the det, mf, lre and trk tops with their macros, and the lre engine (665 lines, past the split guideline, 124,046 cells). The trk reader (682 lines of logic) was past the guideline too.
+     - minor
+     - The det correlator is split into its tap array and metric and the peak into its own module, and the det top holds only wiring. mf's control, lre's buffers and queue, and trk's symbol store move into their own modules, the lre engine becomes four modules under a wrapper, and the trk reader four stages. No register is added or removed.
+     - every ``unit`` seed of det, mf, lre and trk; ``top one_carrier_qpsk`` and ``mixed_rates``; the M12 and M13 proofs; a Yosys equivalence check of the trk reader split

@@ -85,9 +85,10 @@ Every figure names the target that produced it. The CI targets were run on clean
 | Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` has no hit and is a listed hole with its reason (`dv/cover_holes.txt`) |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 551 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (16.5 minutes) |
-| Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the `make synth` run below: control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus) |
+| Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
 | Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB |
-| Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
+| Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
+| Gate level, `one_carrier_qpsk`, whole block without buffers (1,057,684 instances) | `make gl_test GL_BUFFERS=0` | not finished. A flat Verilator build ran out of 9 GB, so the script now builds one Verilator library per unit; the hdr and btp libraries were built (380 s and 486 s, 0.43 GB each), the other nine, the testbench build and the run were not reached |
 
 | Requirement target | Target | Measured |
 |---|---|---|
@@ -107,24 +108,24 @@ Other measured figures:
 | lre estimate at L0 = 96, and replay wait under a full symbol stream | `make test` (`unit lre full_stream`) | 580 clocks (budget 600); replay wait at most 193 clocks, queue peak 193 of 256 |
 | Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset | `make test` (`top random_north_sea`, `top random_monsoon`) | 150 of 201 and 146 of 199 bursts give bit-exact records, every other burst ends in an allowed drop; longest decoder wait 1,909 and 333 clocks |
 
-Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth` on this revision. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative there.
+Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. btp, dmp, ldpc and out were synthesized on this revision (ldpc after DR-48). ddc, hdr and sch have not changed since the earlier run. det (DR-46 and its module split), mf, lre and trk (module splits that add no register) were not synthesized again, and their rows and the block column are from the earlier run. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative there.
 
 | Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in block (ns) | Hold (ns) |
 |---|---|---|---|---|---|---|---|
 | ddc | 654,959 | 0 | 7.92 | 0 | +4.03 | +4.26 | +0.24 |
 | mf | 298,576 | 0 | 3.56 | 0 | +1.73 | +1.73 | +0.24 |
-| btp | 17,140 | 1 | 0.27 | 0.49 | +2.14 | +2.65 | -0.78 |
+| btp | 17,005 | 1 | 0.28 | 0.49 | +1.96 | +2.65 | -0.78 |
 | det | 400,014 | 3 | 4.94 | 1.25 | +0.73 | +0.73 | -0.81 |
 | lre | 187,794 | 2 | 2.28 | 0.19 | +1.55 | +1.55 | -0.73 |
 | hdr | 22,203 | 1 | 0.39 | 0.10 | +2.27 | +6.20 | -0.76 |
 | trk | 187,888 | 2 | 2.38 | 0.53 | +0.45 | +0.45 | -0.65 |
-| dmp | 147,975 | 0 | 1.63 | 0 | +3.38 | +3.41 | +0.24 |
+| dmp | 147,895 | 0 | 1.63 | 0 | +3.14 | +3.41 | +0.24 |
 | sch | 90,670 | 12 | 1.40 | 3.53 | +0.03 | +1.45 | -0.79 |
-| ldpc | 154,987 | 74 | 1.91 | 5.39 | +0.51 | +0.51 | -0.76 |
+| ldpc | 155,486 | 74 | 1.93 | 5.39 | +1.33 | +0.51 | -0.76 |
 | out | 118,332 | 7 | 1.67 | 0.67 | +1.55 | +1.55 | -0.76 |
 | block | 2,280,691 | 102 | 28.35 | 12.15 | | +0.45 | -0.81 |
 
-The block has no failing endpoint (total negative slack 0). Its worst path is inside trk (`u_rd.job_car` to `psum_lo`). The reports keep the ten worst paths per unit and all of them lie inside a unit, so every path between two units has at least the +0.45 ns of the unit where it ends. The RTL changed after this run in three places found by layout: the ldpc prefetch compares (DR-44, unit synthesis again gives +1.06 ns), the btp due-time product (DR-45) and the split of dmp into four modules. The layout size settings also touched ddc, mf, det, sch, out and ldpc, keeping every value at full size. Of these only ldpc was synthesized again.
+In the earlier run the block had no failing endpoint (total negative slack 0). Its worst path was inside trk (`u_rd.job_car` to `psum_lo`, now in `u_rd.u_burst`). The reports keep the ten worst paths per unit and all of them lay inside a unit, so every path between two units had at least the +0.45 ns of the unit where it ends. The block step of this revision was killed twice by the out-of-memory killer, at 11.0 and 12.1 GB, while 14 layouts shared the machine, so the block timing of this revision is not known. It wrote the area only: 2,280,920 cells and 102 macros.
 
 ### Place and route
 
