@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The layout checks of `make pnr` are met by no unit yet and `one_carrier_qpsk` has not run on the whole-block netlist (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Not met: of the layout runs only det_regs has finished `make pnr`, `one_carrier_qpsk` has not run on the whole-block netlist, and the block timing of this revision is not known because the block step of `make synth` ran out of memory (Known issues).
 
 ## Features that work today
 
@@ -149,34 +149,37 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 `make pnr_report` reads the final reports of each finished run into the table below: router DRC from the detailed router, unrouted nets from the database, and the worst slack per corner by OpenSTA on the extracted parasitics, against this revision's `syn/constraint.sdc`. A run counts only if it was made from this revision's sources of the modules it holds and from the same flow settings, so a stale run fails the report.
 
 <!-- pnr table begin -->
+| Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
+|---|---|---|---|---|---|---|---|---|---|
+| det_regs | full | 5619 | 0.104 | 0 | 0 | 3.773 | 0.389 | 4.561 | 0.164 |
 <!-- pnr table end -->
 
-Runs of this revision, all stopped before the end of detailed routing. The slack is the flow's worst over both corners at the last stage that reported it. A sub-unit's input ports carry the unit budget of 3.75 ns, so the two negative figures marked "port" start where a flop drives the port inside the unit.
+The table above holds the one run of this revision that has finished, det_regs (the det unit's UW table, configuration port and event merge), which meets every check of `make pnr`. The other runs below were made from this revision's sources and constraints (ddc_hb, mf_farrow, det_interp, dmp_stage and lre_derot were resumed in detailed routing from global-routing databases made with the earlier port constraints, and `make pnr_report` will time them against the present ones). The slack is the flow's worst over both corners, from the reports of `make pnr UNIT=x` at the last stage that gave one. Router violations in a running detailed route are intermediate counts, not results.
 
-| Run | Size | Cells in the flow's synthesis | Last stage reached | Setup (ns) | Hold (ns) | Slack taken after |
-|---|---|---|---|---|---|---|
-| hdr | whole | 23,481 | detailed routing | -0.02 | +0.20 | global routing |
-| btp | whole | 19,038 | placement (rerun after DR-45) | -0.32 before DR-45 | | global routing |
-| ddc_hb | 2 of 7 stages | 21,174 | detailed routing | +2.97 | +0.20 | global routing |
-| mf_farrow | full | 11,928 | detailed routing | +0.93 | +0.21 | global routing |
-| det_interp | on-time point | 17,768 | detailed routing | +0.86 | +0.21 | global routing |
-| det_samp | full | 18,998 | detailed routing | -0.15 (port) | +0.20 | global routing |
-| lre_derot | full | 13,154 | detailed routing | +0.02 | +0.21 | global routing |
-| trk_est | full | 33,478 | detailed routing | -0.12 (port) | +0.20 | global routing |
-| dmp_stage | full | 20,987 | detailed routing | +1.50 | +0.21 | global routing |
-| sch | 32 descriptors | 18,955 | global routing | +0.04 | -0.34 | clock-tree synthesis |
-| ldpc | 8 lanes | 31,820 | global placement (rerun after DR-44) | +0.02 before DR-44 | +0.20 | clock-tree synthesis |
-| out | 2 VNOs, 2 carriers | 36,457 | global routing | +0.11 | +0.20 | clock-tree synthesis |
+| Run | Size | Cells in the flow's synthesis | Last stage reached | Setup (ns) | Slack taken after |
+|---|---|---|---|---|---|
+| hdr | whole | 23,481 | detailed routing | -0.01 | global routing |
+| btp | whole | 18,489 | detailed routing | -0.14 | global routing |
+| sch | 32 descriptors | 18,955 | global routing | +0.01 | clock-tree synthesis |
+| out | 2 VNOs, 2 carriers | 36,457 | global routing | +1.18 | clock-tree synthesis |
+| ldpc | 8 lanes | 32,349 | stopped, made before DR-48 | -0.47 | clock-tree synthesis |
+| ddc | 1 slot, 1 stage | 35,816 | detailed routing | +2.01 | global routing |
+| ddc_hb | 2 of 7 stages | 21,174 | detailed routing | +2.97 | global routing |
+| mf_farrow | full | 11,928 | detailed routing | +0.93 | global routing |
+| det_interp | on-time point | 17,768 | detailed routing | +0.86 | global routing |
+| lre_derot | full | 13,154 | detailed routing | +0.02 | global routing |
+| trk_store | full | 3,259 | detailed routing (5 violations left) | -0.47 (port) | global routing |
+| trk_rd_sched | 4 carriers | 17,118 | detailed routing | +3.26 | global routing |
+| dmp_stage | full | 20,987 | detailed routing | +1.50 | global routing |
 
-The check script of `make pnr_report` (`syn/layout_check.tcl`) has not yet met a finished run. A copy pointed at hdr's global-routing database, with parasitics estimated from the global routes, gives setup -0.016 ns and hold +0.310 ns at the slow corner, setup +2.731 ns and hold +0.200 ns at the fast corner, and counts every signal net as unrouted there (31,834), as it should before detailed routing.
-
-ddc_mixer (12,749 cells), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974), det_buf (10,960), det_winq (5,583), dmp_proj (12,234), dmp_metric (36,173) and dmp_demap (28,719) were synthesized by the flow but not laid out. lre_cordic, lre_lane, lre_conj_mult, trk_rd, trk_rot and trk_wr were not run.
+Hold is repaired at clock-tree synthesis in every run with the present port constraints. Synthesized by the flow but not laid out: mf_ctl at 6 carriers (29,640 cells), det_taps at 15 taps (36,145), det_metric (18,432), det_acq (37,979), det_sym (600 and one macro), lre_buf at 32 entries (19,154), lre_ctrl (9,746), lre_corr at 4 lanes (21,738), lre_weigh (10,819), lre_phase (20,000), trk_rd_burst (8,357), trk_rd_hdr (6,343), trk_rd_req (2,165), ddc_mixer (12,749), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974), det_buf (10,960), det_winq (5,583), dmp_proj (12,234), dmp_metric (36,173) and dmp_demap (28,719). det_samp, trk_est, trk_rot and trk_wr were not run with the present constraints.
 
 ## Known issues
 
-- Layout: no run of this revision has finished `make pnr`, so its release checks are not met. The machine ran up to 12 layouts and the block synthesis at once, and the runs were stopped in routing when time ran out (table under Place and route). hdr has -0.02 ns after global routing on a combinational path from the `cfg_hdr_dmax` input to the `hdr_code_pend` output, which gets only the 40% of the period that the two port budgets leave (+6.20 ns inside the block). sch has -0.34 ns of hold at the `dmp_wr_req` input after clock-tree synthesis, in a 3 mm die whose clock tree is 1.6 ns deep. det_acq is 122,077 cells in the flow's synthesis even at 2 carriers and 31 taps, so the correlator needs a split into its tap array and its metric. No run covers mf's control, calendar and FIFOs or the tops of lre and trk with their four SRAM macros.
-- Gate level: `one_carrier_qpsk` has not run on the whole-block netlist, and with a unit netlist in the RTL top only on hdr and btp. A Verilator build of a unit netlist took about 40 minutes on the loaded machine. The whole block passes `make gl_reset` without its buffers only; the buffered block needs about 18 GB in Icarus.
-- Timing: `make synth` was run before the layout fixes (DR-44, DR-45), the dmp split and the layout size settings. Only ldpc was synthesized again. sch's unit margin is +0.03 ns (the `dmp_end_desc` input to the pending-descriptor pick) and small RTL edits move unrelated paths by up to about 0.8 ns in this flow. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
+- Layout: of the runs of this revision only det_regs has finished `make pnr`, so the release checks are not met. The runs in the table under Place and route were stopped in routing or earlier when time ran out, on a machine shared by up to 14 layouts at once. Found and left open: hdr has -0.01 ns after global routing on the combinational path from the `cfg_hdr_dmax` input to the `hdr_code_pend` output, which gets only the 40% of the period that the two port budgets leave (+6.20 ns inside the block). btp has -0.14 ns after global routing from the `cfg_car_cps` input into the due-time product, through a chain of 11 buffers that the flow's repair left in the path. trk_store has -0.47 ns from the symbol store macro (7.48 ns from its clock) through the bypass mux to the `store_rdata` output, which inside trk goes straight into flops of trk_rd and trk_rot, so the sub-unit boundary leaves it only the port budget. ldpc was stopped at -0.47 ns after clock-tree synthesis and must run again after DR-48. The det correlator's own pipeline control is in no run.
+- Gate level: `one_carrier_qpsk` has not run on the whole-block netlist. A flat Verilator build of the block needs more than 9 GB, so `make gl_test` now builds one library per unit, about two CPU hours in all, and only the hdr and btp libraries were built. The link and run of the libraries on the real block have not been exercised. With a unit netlist in the RTL top the test passed only on the hdr and btp netlists of the earlier run. The whole block passes `make gl_reset` without its buffers only; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
+- Timing: the block step of `make synth` needs more than 12 GB and was killed twice by the out-of-memory killer on the shared machine, so the block timing of this revision is not known, and the step has no memory limit of its own. det, mf, lre and trk were not synthesized again after their module splits and DR-46. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. sch's unit margin is +0.03 ns (the `dmp_end_desc` input to the pending-descriptor pick) and small RTL edits move unrelated paths by up to about 0.8 ns in this flow. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
+- lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run, and at 4 carriers the `trk_rd_sched` run keeps a 3-bit carrier index that can point past its arrays.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not yet been reviewed against the block-level timing, so copies that the block does not need are still in the RTL.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, and several units replicate control registers for fan-out.
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
