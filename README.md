@@ -81,10 +81,10 @@ Every figure names the target that produced it. The CI targets were run on clean
 |---|---|---|
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
-| Tests | `make test` | every entry of `dv/tests.txt` (unit, back-end, `meet_*`, 26 top-level and 3 model tests) passes on a clean-clone `.ci/run` of this revision's RTL |
+| Tests | `make test` | every entry of `dv/tests.txt` (unit, back-end, `meet_*`, 28 top-level and 3 model tests, 129 runs) passes on a clean clone of this revision |
 | Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` has no hit and is a listed hole with its reason (`dv/cover_holes.txt`) |
-| Formal | `make formal` | 10 SymbiYosys tasks pass in 551 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
-| Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (16.5 minutes) |
+| Formal | `make formal` | 10 SymbiYosys tasks pass in 875 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
+| Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (590 s) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
 | Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
@@ -191,4 +191,4 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The Es/N0 estimate has no accuracy bound in the specification. The ship-motion scenarios report a bias of -0.30 dB and a spread of 0.46 dB at 6 dB, and -0.08 dB and 0.56 dB at 3.5 dB, over 18 records each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
-- CI takes longer than the half hour aimed at on this machine while it is shared with layout runs: lint 41 s, elab 41 s, test 3,125 s, coverage 6 s, formal 551 s and mutants 16.5 minutes on this revision.
+- CI on this machine, on clean clones of this revision with most layout runs paused: lint 92 s, elab 54 s, test 1,527 s, coverage 13 s, formal 875 s and mutants 590 s, the last two in clones of their own at the same time.
