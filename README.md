@@ -106,7 +106,7 @@ Other measured figures:
 |---|---|---|
 | AXI W beats per clock inside bursts, every channel ready | `make test` (`unit out line_rate`) | 1.00 (0.60 before the read-ahead); 0.63 over a run of records |
 | lre estimate at L0 = 96, and replay wait under a full symbol stream | `make test` (`unit lre full_stream`) | 580 clocks (budget 600); replay wait at most 193 clocks, queue peak 193 of 256 |
-| Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset | `make test` (`top random_north_sea`, `top random_monsoon`) | 150 of 201 and 146 of 199 bursts give bit-exact records, every other burst ends in an allowed drop; longest decoder wait 1,909 and 333 clocks |
+| Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset | `make test` (`top random_north_sea`, `top random_monsoon`) | 148 of 201 and 147 of 199 bursts give bit-exact records, every other burst ends in an allowed drop; longest decoder wait 756 and 326 clocks |
 
 Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. btp, dmp, ldpc and out were synthesized on this revision (ldpc after DR-48). ddc, hdr and sch have not changed since the earlier run. det (DR-46 and its module split), mf, lre and trk (module splits that add no register) were not synthesized again, and their rows and the block column are from the earlier run. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative there.
 
