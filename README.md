@@ -171,12 +171,14 @@ The table above holds the one run of this revision that has finished, det_regs (
 | trk_store | full | 3,259 | detailed routing (5 violations left) | -0.47 (port) | global routing |
 | trk_rd_sched | 4 carriers | 17,118 | detailed routing | +3.26 | global routing |
 | dmp_stage | full | 20,987 | detailed routing | +1.50 | global routing |
+| det_taps | 15 of 95 taps | 36,145 | global routing | +2.36 | clock-tree synthesis |
+| det_sym | full | 600 and one macro | stopped in clock-tree synthesis | +4.45 | detailed placement |
 
-Hold is repaired at clock-tree synthesis in every run with the present port constraints. Synthesized by the flow but not laid out: mf_ctl at 6 carriers (29,640 cells), det_taps at 15 taps (36,145), det_metric (18,432), det_acq (37,979), det_sym (600 and one macro), lre_buf at 32 entries (19,154), lre_ctrl (9,746), lre_corr at 4 lanes (21,738), lre_weigh (10,819), lre_phase (20,000), trk_rd_burst (8,357), trk_rd_hdr (6,343), trk_rd_req (2,165), ddc_mixer (12,749), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974), det_buf (10,960), det_winq (5,583), dmp_proj (12,234), dmp_metric (36,173) and dmp_demap (28,719). det_samp, trk_est, trk_rot and trk_wr were not run with the present constraints.
+Hold is repaired at clock-tree synthesis in every run with the present port constraints. Synthesized by the flow but not laid out: mf_ctl at 6 carriers (29,640 cells), det_metric (18,432), det_acq (37,979), lre_buf at 32 entries (19,154), lre_ctrl (9,746), lre_corr at 4 lanes (21,738), lre_weigh (10,819), lre_phase (20,000), trk_rd_burst (8,357), trk_rd_hdr (6,343), trk_rd_req (2,165), ddc_mixer (12,749), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974), det_buf (10,960), det_winq (5,583), dmp_proj (12,234), dmp_metric (36,173) and dmp_demap (28,719). det_samp, trk_est, trk_rot and trk_wr were not run with the present constraints.
 
 ## Known issues
 
-- Layout: of the runs of this revision only det_regs has finished `make pnr`, so the release checks are not met. The runs in the table under Place and route were stopped in routing or earlier when time ran out, on a machine shared by up to 14 layouts at once. Found and left open: hdr has -0.01 ns after global routing on the combinational path from the `cfg_hdr_dmax` input to the `hdr_code_pend` output, which gets only the 40% of the period that the two port budgets leave (+6.20 ns inside the block). btp has -0.14 ns after global routing from the `cfg_car_cps` input into the due-time product, through a chain of 11 buffers that the flow's repair left in the path. trk_store has -0.47 ns from the symbol store macro (7.48 ns from its clock) through the bypass mux to the `store_rdata` output, which inside trk goes straight into flops of trk_rd and trk_rot, so the sub-unit boundary leaves it only the port budget. ldpc was stopped at -0.47 ns after clock-tree synthesis and must run again after DR-48. The det correlator's own pipeline control is in no run.
+- Layout: of the runs of this revision only det_regs has finished `make pnr`, so the release checks are not met. The runs in the table under Place and route were stopped in routing or earlier when time ran out, on a machine shared by up to 14 layouts at once. Found and left open: hdr has -0.01 ns after global routing on the combinational path from the `cfg_hdr_dmax` input to the `hdr_code_pend` output, which gets only the 40% of the period that the two port budgets leave (+6.20 ns inside the block). btp has -0.14 ns after global routing from the `cfg_car_cps` input into the due-time product, through a chain of 11 buffers that the flow's repair left in the path. trk_store has -0.47 ns from the symbol store macro (7.48 ns from its clock) through the bypass mux to the `store_rdata` output, which inside trk goes straight into flops of trk_rd and trk_rot, so the sub-unit boundary leaves it only the port budget. ldpc was stopped at -0.47 ns after clock-tree synthesis and must run again after DR-48. det_sym stopped in clock-tree synthesis, because hold repair of its SRAM macro's data inputs reached the flow's limit on inserted buffers, which is a share of the instance count and small for a run of 600 cells around one macro. The det correlator's own pipeline control is in no run.
 - Gate level: `one_carrier_qpsk` has not run on the whole-block netlist. A flat Verilator build of the block needs more than 9 GB, so `make gl_test` now builds one library per unit, about two CPU hours in all, and only the hdr and btp libraries were built. The link and run of the libraries on the real block have not been exercised. With a unit netlist in the RTL top the test passed only on the hdr and btp netlists of the earlier run. The whole block passes `make gl_reset` without its buffers only; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
 - Timing: the block step of `make synth` needs more than 12 GB and was killed twice by the out-of-memory killer on the shared machine, so the block timing of this revision is not known, and the step has no memory limit of its own. det, mf, lre and trk were not synthesized again after their module splits and DR-46. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. sch's unit margin is +0.03 ns (the `dmp_end_desc` input to the pending-descriptor pick) and small RTL edits move unrelated paths by up to about 0.8 ns in this flow. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run, and at 4 carriers the `trk_rd_sched` run keeps a 3-bit carrier index that can point past its arrays.
