@@ -71,7 +71,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 | `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
 | `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model (outside CI) |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit from `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
-| `make pnr_report` | the final figures of every run listed in `LAYOUT_UNITS` of `syn/config.mk` into the table of this README; fails on a missing report or figure (outside CI) |
+| `make pnr_report` | the final figures of every run listed in `LAYOUT_UNITS` of `syn/config.mk` into the table of this README, timed against this revision's constraints; fails on a missing report or figure, or on a run made from other sources or flow settings (outside CI) |
 
 ## Results
 
