@@ -49,11 +49,27 @@ module dbd_btp_due (
   wire [BTP_CPS_W-1:0] car_cps[0:DBD_NCAR-1];
   wire [BTP_DUEOFS_W-1:0] car_ofs[0:DBD_NCAR-1];
 
+  // CARRIER FACTOR COPIES
+  // The factors come from the register file across the block, and the carrier select and the
+  // products follow them in the same clock, so they are copied here first.
+  reg [DBD_NCAR*BTP_CPS_W-1:0] cps_copy;
+  reg [DBD_NCAR*BTP_DUEOFS_W-1:0] ofs_copy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cps_copy <= {(DBD_NCAR * BTP_CPS_W) {1'b0}};
+      ofs_copy <= {(DBD_NCAR * BTP_DUEOFS_W) {1'b0}};
+    end else begin
+      cps_copy <= cfg_car_cps[DBD_NCAR*BTP_CPS_W-1:0];
+      ofs_copy <= cfg_car_dueofs[DBD_NCAR*BTP_DUEOFS_W-1:0];
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < DBD_NCAR; g = g + 1) begin : g_car
-      assign car_cps[g] = cfg_car_cps[g*BTP_CPS_W+:BTP_CPS_W];
-      assign car_ofs[g] = cfg_car_dueofs[g*BTP_DUEOFS_W+:BTP_DUEOFS_W];
+      assign car_cps[g] = cps_copy[g*BTP_CPS_W+:BTP_CPS_W];
+      assign car_ofs[g] = ofs_copy[g*BTP_DUEOFS_W+:BTP_DUEOFS_W];
     end
   endgenerate
 

@@ -309,7 +309,19 @@ module dbd_hdr (
   end
 
   wire [SUM_W-1:0] burst_len = {{(SUM_W - DBD_L0_W) {1'b0}}, ctx_l0[fht_car]} + HDR_SYMS_SUM + {1'b0, pay_len};
-  wire dist_error = (fht_dist > {{(HDR_DIST_W - HDR_DMAX_W) {1'b0}}, cfg_hdr_dmax});
+  // The threshold is copied because the register file drives it from the far side of the block,
+  // and the pass decision reaches the hdr_code_pend output in the same clock.
+  reg [HDR_DMAX_W-1:0] dmax_copy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmax_copy <= {HDR_DMAX_W{1'b0}};
+    end else begin
+      dmax_copy <= cfg_hdr_dmax;
+    end
+  end
+
+  wire dist_error = (fht_dist > {{(HDR_DIST_W - HDR_DMAX_W) {1'b0}}, dmax_copy});
   wire vno_ok = (tag_vno == ctx_vno[fht_car]);
   wire entry_ok = mc[DBD_MC_VALID_BIT] && (mc_mod != HDR_MOD_RSVD);
   wire mask_ok = ctx_mcmask[fht_car][modcod];
