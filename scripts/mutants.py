@@ -106,7 +106,7 @@ def main():
     selected = [r for r in rows() if not units or r['unit'] in units]
     waivers = [r['id'] for r in rows() if r['waiver'].startswith('waiver: ')]
     os.makedirs(WORK, exist_ok=True)
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = max(1, len(os.sched_getaffinity(0)) // 2)
     bad = 0
     if len(waivers) > 2:
         print('more than two waivers: %s' % ' '.join(waivers))

@@ -36,7 +36,7 @@ PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out
   digest=$(cat $(cat rtl/dbd_top.f dv/top/tb.f) rtl/include/*.vh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_top" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
     rm -f "$obj/sources.md5"
-    verilator --binary --timing --assert -j 0 -O2 \
+    verilator --binary --timing --assert -j "$(nproc)" -O2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique "${cov_build[@]}" \
       -Irtl/include -Idv/common \

@@ -45,7 +45,7 @@ case $unit in meet_*) rtl_list=rtl/${unit#meet_}.f ;; esac
   digest=$(cat $sources rtl/include/*.vh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_$unit" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
     rm -f "$obj/sources.md5"
-    verilator --binary --timing --assert -j 0 -O2 \
+    verilator --binary --timing --assert -j "$(nproc)" -O2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique "${cov_build[@]}" \
       -Irtl/include -Idv/common \

@@ -34,6 +34,17 @@ else
   done
 fi
 
+# The block step gets an address-space limit, so it stops with an allocation error of its own
+# instead of being killed by the kernel with the machine's other jobs.
+block_memory_gb=${SYNTH_BLOCK_MEM_GB:-18}
+limited() {
+  if [ "$SYNTH_TOP" = dbd_top ]; then
+    (ulimit -v $((block_memory_gb * 1024 * 1024)) && exec "$@")
+  else
+    "$@"
+  fi
+}
+
 # Run one step, log its time, and fail the run on a non-zero exit.
 step() {
   local out=$1 name=$2 start=$SECONDS rc
@@ -49,7 +60,7 @@ step() {
 # Writes the summary line of the run, or a FAIL line naming the missing step or report.
 repair_and_time() {
   local name=$1 out=$2 log=$2/sta.log line hold area report
-  if ! step "$out" buffer openroad -no_init -exit syn/buffer.tcl >"$out/buffer.log" 2>&1; then
+  if ! step "$out" buffer limited openroad -no_init -exit syn/buffer.tcl >"$out/buffer.log" 2>&1; then
     echo "FAIL $name: buffering, see $out/buffer.log" >"$out/summary.txt"
     return
   fi
@@ -75,11 +86,17 @@ repair_and_time() {
   echo "$name ${area#AREA } ${line#SETUP } ${hold#HOLD }" >"$out/summary.txt"
 }
 
+# Digest of the RTL a unit netlist is made from, so the block refuses a netlist older than its sources
+sources_digest() {
+  cat $(grep -v '^ *#' "rtl/$1.f") rtl/include/*.vh | md5sum | cut -d" " -f1
+}
+
 # UNITS
 synth_unit() {
   local unit=$1 out=build/synth/$1
   rm -rf "$out"
   mkdir -p "$out"
+  sources_digest "$unit" >"$out/sources.md5"
   export SYNTH_TOP=dbd_$unit SYNTH_FILELIST=rtl/$unit.f SYNTH_OUT=$out DESIGN_NAME=dbd_$unit
   export SYNTH_NETLISTS=$out/netlist.v
   if ! step "$out" yosys yosys -q -l "$out/yosys.log" -c syn/synth.tcl >/dev/null 2>&1; then
@@ -100,6 +117,10 @@ synth_block() {
   for unit in "${all_units[@]}"; do
     if [ ! -s "build/synth/$unit/netlist_buffered.v" ] || [ ! -s "build/synth/$unit/ports.v" ]; then
       echo "FAIL top: no buffered netlist of $unit, run the unit first" >"$out/summary.txt"
+      return
+    fi
+    if [ "$(cat "build/synth/$unit/sources.md5" 2>/dev/null)" != "$(sources_digest "$unit")" ]; then
+      echo "FAIL top: the netlist of $unit is older than its sources, run make synth SYNTH_UNITS=$unit" >"$out/summary.txt"
       return
     fi
     instance=$(awk -v module="dbd_$unit" '$1 == module && $2 ~ /^u_/ {print $2}' rtl/dbd_top.v)

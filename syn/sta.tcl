@@ -12,4 +12,8 @@ read_sdc syn/constraint.sdc
 puts "TIME read [expr {[clock seconds] - $start}] s"
 source syn/timing.tcl
 
+# Timing model of the unit at its ports, for timing the block without its full netlists
+write_timing_model -library_name ${top}_model -cell_name $top $out/model.lib
+puts "TIME model [expr {[clock seconds] - $start}] s"
+
 exit
