@@ -260,3 +260,13 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - The det correlator is split into its tap array and metric and the peak into its own module, and the det top holds only wiring. mf's control, lre's buffers and queue, and trk's symbol store move into their own modules, the lre engine becomes four modules under a wrapper, and the trk reader four stages. No register is added or removed.
      - every ``unit`` seed of det, mf, lre and trk; ``top one_carrier_qpsk`` and ``mixed_rates``; the M12 and M13 proofs; a Yosys equivalence check of the trk reader split
+   * - DR-50
+     - The hdr layout had -0.01 ns after global routing on a path from the ``cfg_hdr_dmax`` input through the distance check, the pass decision and the pending-code count to the ``hdr_code_pend`` output. A path from an input straight to an output gets only the 40% of the period that the two port budgets leave.
+     - minor
+     - hdr copies the distance threshold into a register before the check. A write of ``HDR_DMAX`` reaches the check one clock later, which no header can see because a header takes more than 32 clocks.
+     - every ``unit hdr`` seed; ``make synth`` (hdr unit slack +3.79 ns, was +2.27 ns); ``make pnr UNIT=hdr``
+   * - DR-51
+     - The btp layout had -0.14 ns after global routing from the ``cfg_car_cps`` input through a chain of 11 buffers, the carrier select and the first partial product of the due time.
+     - minor
+     - btp copies the per-carrier clocks-per-symbol factors and due-time offsets into registers next to the select. A write reaches the due-time pipeline one clock later, and software changes a carrier's fields only while the carrier is disabled (interface specification, carrier registers).
+     - every ``unit btp`` seed, bit-exact to the model; ``make pnr UNIT=btp``
