@@ -149,6 +149,23 @@ The burst estimate adds every pilot block whose SEG unit the reader has taken (`
 A burst that ends before its 32nd HDR symbol has no estimate and reports ``esno = -32768``.
 The LLR scale is 0 to 65535 only, so an estimate above 27 dB saturates it.
 
+Accuracy of the burst estimate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The hub's adaptive coding loop places each terminal on a MODCOD from the ``esno`` of its records, and the MODCOD steps of the default codes are about 1 dB apart.
+The burst estimate must meet two bounds at every true Es/N0 from 0 to 15 dB, for QPSK, 8PSK and 16APSK payloads of N = 1,536 and 6,144 bits and for preambles of L0 = 32 and 96 symbols:
+
+* bias, the mean over bursts of the reported value in dB minus the true Es/N0 in dB, within +/-0.25 dB,
+* spread, the standard deviation over bursts of the reported value in dB, at most 1.25 times the Cramer-Rao bound ``4.343 sqrt((1 + 2/rho) / n)`` dB, where ``rho`` is the true Es/N0 as a ratio and ``n = L0 + 32 + S/16`` is the number of known symbols of the burst.
+
+The range runs from below the threshold of the lowest-rate QPSK code to a few dB above that of the highest-rate 16APSK code, so it covers every decision the loop makes.
+The loop averages several bursts of a terminal before it moves it. Averaging removes the spread but not the bias, so we hold the bias to a quarter of a MODCOD step.
+No estimate from the n known symbols of one burst can have a smaller spread than the bound above (0.48 to 0.80 dB at n = 88, the 16APSK burst of N = 1,536 with L0 = 32, and 0.25 to 0.42 dB at n = 320, the QPSK burst of N = 6,144 with L0 = 96).
+The number of bursts the loop must average for a given accuracy grows with the square of the spread, and the factor of 1.25 keeps it within about 1.6 times the least.
+
+The bounds apply to bursts with white Gaussian noise, a constant carrier phase and a constant frequency offset within half of the lre estimator range, whose header is decoded correctly.
+Phase noise and frequency drift are not covered.
+
 Phase tracking
 ~~~~~~~~~~~~~~
 
