@@ -222,9 +222,11 @@ module dbd_sch_drr (
   // A completion reads its metadata and Es/N0 during the page lookup, from a registered copy of
   // the descriptor, so the ldpc_done inputs never address a RAM. The copy is kept apart from
   // sch_rec_desc because port buffering leaves a flop that also drives an output unrepaired.
-  (* keep *)
-  always @(posedge clk) begin
-    if (done_record) begin
+  // Synthesis merged the two when both were plain flops, so the copy has a reset.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_read_desc <= {DBD_DESC_W{1'b0}};
+    end else if (done_record) begin
       rec_read_desc <= ldpc_done_desc;
     end
   end
