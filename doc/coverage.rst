@@ -99,6 +99,10 @@ Each ``cover property`` is one counter of type ``user``, and the report lists it
 
 Slot times in the checker are computed from the strobe of the window's superframe as ``round((start + len) cps / 2^14)`` clocks, the rule of the due time without its offset.
 
+The unit checkers in ``dv/checkers`` carry cover points of their own (names starting with ``c_``).
+Their counters are in each run's ``coverage.dat``, but the report does not list them, so a hole there does not fail the target.
+One of them is checked by a test as well. ``c_loop_depth_max`` of the det checker counts issues at which a carrier has the most loop symbols in flight that the sample window allows, and the det unit seed ``catch_up`` fails unless its run reaches that depth.
+
 Results
 -------
 

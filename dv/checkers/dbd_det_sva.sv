@@ -176,19 +176,31 @@ module dbd_det_sva (
   // GARDNER LOOP DELAY
   // The step after symbol i reads the loop output of symbol i - 7 from the ring in the clock
   // before the issue of symbol i, so at that issue at most six loop symbols of the carrier may
-  // still be on their way to the ring. The loop path has no spare clock.
+  // still be on their way to the ring, and the scheduling rule alone leaves no spare clock.
+  // The sample window holds a carrier to four. A window word serves at most three of its symbols
+  // (a step is at least 1.5 samples) 2 clocks apart, and the refill puts at least 6 clocks between
+  // the last symbol of a word and the first of the next, so the 13 clocks before an issue hold at
+  // most four.
+  localparam LOOP_DEPTH = 4;
+
   int loop_issued[8];
   int loop_written[8];
   int loop_seen[8];
+  int loop_depth_max;  // deepest seen at an issue, read by the unit testbench
+
+  wire iss_compute = iss_valid && (iss_op == DET_OP_KEEP || iss_op == DET_OP_COMPUTE);
+  wire signed [31:0] loop_depth = loop_issued[iss_car] - loop_seen[iss_car];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      loop_depth_max <= 0;
       for (int c = 0; c < 8; c++) begin
         loop_issued[c]  <= 0;
         loop_written[c] <= 0;
         loop_seen[c]    <= 0;
       end
     end else begin
+      if (iss_compute && loop_depth > loop_depth_max) loop_depth_max <= loop_depth;
       for (int c = 0; c < 8; c++) begin
         loop_seen[c] <= loop_written[c];
         if (loop_clear_valid && loop_clear_car == c) begin
@@ -203,10 +215,8 @@ module dbd_det_sva (
     end
   end
 
-  wire iss_compute = iss_valid && (iss_op == DET_OP_KEEP || iss_op == DET_OP_COMPUTE);
-
   a_loop_in_time :
-  assert property (iss_compute |-> loop_issued[iss_car] - loop_seen[iss_car] <= 6);
+  assert property (iss_compute |-> loop_depth <= LOOP_DEPTH);
 
   // CONFIGURATION BUS
   a_cfg_answer :
@@ -221,6 +231,8 @@ module dbd_det_sva (
   cover property (queue_count[2:0] == 3'd4);
   c_fill_before_first :
   cover property (fill_req && fill_word[29] && !buf_filled[fill_car]);
+  c_loop_depth_max :
+  cover property (iss_compute && loop_depth == LOOP_DEPTH);
 
 endmodule
 

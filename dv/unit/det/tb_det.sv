@@ -105,6 +105,9 @@ module tb_det;
   bit count_before_wrap = 0;
   bit count_after_wrap = 0;
 
+  // A case with an L line must fill one carrier's Gardner loop to the bound of the det checker.
+  bit loop_full = 0;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail(input string text);
@@ -493,6 +496,7 @@ module tb_det;
           void'($sscanf(line, "%h", a));
           repeat (a) @(posedge clk);
         end
+        "L": loop_full = 1;
         default: fail({"unknown stimulus line ", line});
       endcase
     end
@@ -537,6 +541,14 @@ module tb_det;
     if (pending.size() != 0) fail($sformatf("%0d responses still pending", pending.size()));
     if (trk_spent != trk_returned) fail("trk credits not all returned");
     if (sym_matched == 0) fail("no symbol checked");
+    $display("deepest Gardner loop %0d of %0d", dut.u_det_sva.loop_depth_max,
+             dut.u_det_sva.LOOP_DEPTH);
+    if (loop_full && dut.u_det_sva.loop_depth_max != dut.u_det_sva.LOOP_DEPTH)
+      fail($sformatf(
+           "deepest Gardner loop %0d, expected %0d",
+           dut.u_det_sva.loop_depth_max,
+           dut.u_det_sva.LOOP_DEPTH
+           ));
     if (count_offset != 0 && !(count_before_wrap && count_after_wrap))
       fail("the offset counts do not cross 2^32 during the run");
     if (errors == 0)

@@ -147,6 +147,16 @@ def directed(seed_name, rng):
                                     freq=float(rng.uniform(-0.004, 0.004))))
             at += 2 * (lane.l0 + HDR_SYMBOLS + det.payload_symbols(mc)) + 16 + rng.uniform(0, 4)
         return [lane], int(at) + 2000
+    if seed_name == 'catch_up':
+        # Symbol instants on the sample grid, so the jitter of the locked loop now and then puts
+        # three symbols into one window word, and a long admission wait, so every payload starts
+        # far behind its samples and is served every second clock.
+        lane = Lane(3, 2.5, 64, 4, 1, 0, 1024, 0xB9, 7000, esno=25.0)
+        at = 250.0
+        for slot in range(3):
+            lane.bursts.append(Plan(3, 2 + slot, slot, at, 0, MC_QPSK, adelay=1500))
+            at += 2 * (lane.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 2500
+        return [lane], int(at) + 2000
     if seed_name == 'low_level':
         weak = Lane(0, 4, 64, 4, 0, 0, 500, 0xA8, 640.0, esno=10.0)
         faint = Lane(6, 3, 96, 6, 2, 520, 500, 0xB9, 900.0, esno=13.0)
@@ -298,6 +308,8 @@ def build(seed_name):
     emit('R %04x %08x 0' % (17, word), 3)
     emit('T %04x %08x 1' % (0x40, 0), 3)
     emit('E %04x' % eta)
+    if seed_name == 'catch_up':
+        emit('L', 0)
 
     def car_line(lane, enable):
         return 'C %x %x %x %02x %02x %03x %03x %02x %02x' % (lane.car, enable, lane.uwsel, lane.l0, lane.win,
@@ -549,6 +561,19 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
             - lane.bursts[0].at
         require(lane.period == CLOCK_HZ / (2 * 16e6) and busy >= 0.98 * span, 'full load at 16 Msym/s')
         require(all(outcomes[id(b)][:2] == (det.EVT_DETECT, det.END_DONE) for b in lane.bursts), 'all bursts done')
+        require(not any(code == det.EVT_OVERRUN for _, _, code in events), 'no overrun')
+    elif seed_name == 'catch_up':
+        lane = lanes[0]
+        words = 0
+        for burst in lane.bursts:
+            require(outcomes[id(burst)][:2] == (det.EVT_DETECT, det.END_DONE), 'burst %d done' % burst.slot)
+            track = det.Track(stores[0].ri, stores[0].rq, outcomes[id(burst)][2].pos0, lane.l0, lane.loop)
+            for _ in range(lane.l0 + HDR_SYMBOLS + det.payload_symbols(burst.mc)):
+                track.next()
+            first = [((pos >> 16) - 2) >> 2 for pos in track.positions[lane.l0 + HDR_SYMBOLS:]]
+            words += sum(1 for k in range(len(first) - 2) if first[k] == first[k + 2])
+        require(lane.period == CLOCK_HZ / (2 * 16e6) and words >= 4, 'payload words holding three symbols')
+        require(all(burst.adelay >= 1000 for burst in lane.bursts), 'payloads start behind their samples')
         require(not any(code == det.EVT_OVERRUN for _, _, code in events), 'no overrun')
     elif seed_name == 'low_level':
         for lane in lanes:
