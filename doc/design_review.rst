@@ -270,3 +270,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - minor
      - btp copies the per-carrier clocks-per-symbol factors and due-time offsets into registers next to the select. A write reaches the due-time pipeline one clock later, and software changes a carrier's fields only while the carrier is disabled (interface specification, carrier registers).
      - every ``unit btp`` seed, bit-exact to the model; ``make pnr UNIT=btp``
+   * - DR-52
+     - ``make synth`` gave sch -5.77 ns at the slow corner. Synthesis merged the completion read copy of the descriptor with the ``sch_rec_desc`` port flop, because both were plain flops with the same data and enable, and port buffering then left the merged flop with 516 loads and 5.5 pF unrepaired.
+     - serious
+     - The copy gets an asynchronous reset, so it is a different cell and is never merged with the port flop. Its value after reset is never read before a completion loads it.
+     - every ``unit sch`` and ``meet_sch`` seed; ``make synth`` (sch unit slack)
