@@ -271,7 +271,7 @@ A row whose test is not written yet says so and is also in the known-issues list
      - btp copies the per-carrier clocks-per-symbol factors and due-time offsets into registers next to the select. A write reaches the due-time pipeline one clock later, and software changes a carrier's fields only while the carrier is disabled (interface specification, carrier registers).
      - every ``unit btp`` seed, bit-exact to the model; ``make pnr UNIT=btp``
    * - DR-52
-     - ``make synth`` gave sch -5.77 ns at the slow corner. Synthesis merged the completion read copy of the descriptor with the ``sch_rec_desc`` port flop, because both were plain flops with the same data and enable, and port buffering then left the merged flop with 516 loads and 5.5 pF unrepaired.
+     - ``make synth`` gave sch -5.77 ns at the slow corner. Synthesis had merged the completion read copy of the descriptor with the ``sch_rec_desc`` port flop, because both were plain flops with the same data and enable, and the repair step of ``make synth``, which runs without placement, then left that flop's 516 loads (the read address of the Es/N0 store) unbuffered at 5.5 pF. With the copy apart it still left the copy's 514 loads unbuffered (-4.87 ns).
      - serious
-     - The copy gets an asynchronous reset, so it is a different cell and is never merged with the port flop. Its value after reset is never read before a completion loads it.
-     - every ``unit sch`` and ``meet_sch`` seed; ``make synth`` (sch unit slack)
+     - The copy gets an asynchronous reset, so it is a different cell and is never merged with the port flop. The repair step of ``make synth`` uses the buffering for unplaced designs (``repair_design -pre_placement``), which builds trees for such nets, so every unit was repaired and timed again. The layout flow buffers after placement and was not affected.
+     - every ``unit sch`` and ``meet_sch`` seed; ``make synth`` (sch unit slack +1.47 ns)

@@ -21,8 +21,10 @@ set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
 # Ports get their own buffers first, as the layout flow does before global placement, so a
 # unit input with hundreds of loads is buffered like any other net.
+# Without placement the plain repair leaves nets of hundreds of loads untouched (a 514-load
+# RAM read address in sch), so the gain-based buffering for unplaced designs is used.
 buffer_ports
-repair_design
+repair_design -pre_placement
 puts "TIME repair [expr {[clock seconds] - $start}] s"
 
 # AREA
