@@ -109,14 +109,22 @@ The raw magnitude carries the CORDIC gain of about 1.6468. It is removed once, o
 Estimates
 ~~~~~~~~~
 
-An estimate is formed from ``M``, the sum of the raw magnitudes of its blocks, ``P``, the sum of their ``E``, and ``n``, the number of their symbols.
-With ``A`` the amplitude and ``s2`` the noise power per symbol,
+Every block takes its own phase, so an estimate must not add the block sums coherently.
+We use the power of each block instead, ``|C|^2 / n_b`` for a block of ``n_b`` symbols, which needs no phase.
+With ``A`` the amplitude, ``s2`` the noise power per symbol and an estimate of ``k`` blocks and ``n`` symbols,
 
-* amplitude: ``sum |C| = sqrt(2) n A``,
-* noise (mean squared error): ``256 P / n - A^2``,
+* ``Q``, the sum of the block powers, has the mean ``2 n A^2 + 2 k s2``,
+* ``T = 512 P``, from the sum ``P`` of the block energies ``E``, has the mean ``2 n A^2 + 2 n s2``,
 
-so ``Es/N0 = Mc^2 / D`` with the integer steps below.
-Reciprocals and ratios are taken in the log domain, with two constant tables and no divider.
+so ``T - Q`` holds the noise of the ``n - k`` degrees of freedom that the block phases leave, and
+
+* ``Es/N0 = (n Q - k T) / (n (T - Q))``.
+
+This is unbiased in both sums at every Es/N0. ``T - Q`` is never negative except by the flooring of ``e``, because ``|C|^2 <= 2 n_b sum |r|^2`` in every block.
+
+The raw magnitude ``mag`` of a block carries the CORDIC gain ``K``, and ``K^2 = prod (1 + 2^(-2i))`` over the 15 micro-rotations is 2.711819.
+We keep ``K^2`` in the block powers and put it on the energy term instead, where it costs one constant product.
+Reciprocals and ratios are taken with constant tables and normalization, and the ratio in the log domain.
 
 .. list-table:: Tables
    :header-rows: 1
@@ -130,22 +138,35 @@ Reciprocals and ratios are taken in the log domain, with two constant tables and
    * - ``EX[i]``
      - 256
      - ``round(32768 2^(i/256))``
+   * - ``RC[f]``
+     - 64, f = 64 to 127
+     - ``round(2^23 / f)``
 
 ``lg(x)`` for an integer x >= 1 is ``4096 e + LG[f]`` with ``e = floor(log2 x)`` and ``f`` the 7 bits below the leading one (``f = (x << (7 - e)) - 128`` when e < 7, ``(x >> (e - 7)) - 128`` otherwise).
-``lg(0)`` is taken as ``lg(1) = 0``.
+``lg(x)`` for x < 1 is taken as ``lg(1) = 0``.
 
-The estimate steps are, in order:
+The block power of a block of ``n_b`` symbols (1 to 127, 0 is taken as 1) is ``q = (mag^2 RC[f]) >> (17 + e)`` with ``e = floor(log2 n_b)`` and ``f = n_b << (6 - e)``.
+For the header (32) and a pilot block (4) this is exactly ``mag^2 >> 5`` and ``mag^2 >> 2``.
 
-#. ``Mc = (M * 39797 + 32768) >> 16``, which removes the CORDIC gain.
-#. ``D = ((n * P) << 9) - Mc^2``, set to 1 when it is below 1.
-#. ``Lr = 2 lg(Mc) - lg(D)``, the log2 of Es/N0 in units of 1/4096.
+An estimate is formed from ``Q``, the sum of the block powers, ``P``, the sum of the block energies, ``n`` and ``k``.
+Its steps are, in order:
+
+#. ``T = (P * 355444 + 128) >> 8``, the energy term with ``K^2`` (355444 is ``round(2^17 K^2)``).
+#. ``U = n Q - k T`` and ``V = T - Q``.
+#. ``Lr = lg(U) - lg(V) - lg(n)``, the log2 of Es/N0 in units of 1/4096.
 #. Es/N0 in 1/256 dB: ``esno = sat16((Lr * 12330 + 32768) >> 16)``.
 #. LLR scale, Es/N0 / 8 in Q4.12: with ``t = Lr + 36864``, ``e = t >> 12`` and ``i = (t >> 4) mod 256``, the scale is 0 when t < 0, 65535 when e >= 16, and ``(EX[i] << e) >> 15`` otherwise.
+
+The amplitude gain comes from ``M``, the sum of the raw magnitudes of the blocks, since it needs the mean amplitude and not its square:
+
+#. ``Mc = (M * 39797 + 32768) >> 16``, which removes the CORDIC gain.
 #. Gain to unit amplitude 4096, ``4096 sqrt(2) n / Mc``: with ``tg = 51200 + lg(n) - lg(Mc)``, ``eg = tg >> 12`` and ``ig = (tg >> 4) mod 256``, the mantissa is ``G = EX[ig]`` and the shift ``sh = 15 - eg`` clamped to 1 .. 31.
 
-The header estimate uses the preamble and the header: ``M = mag(pre) + mag(hdr)``, ``P = E(pre) + E(hdr)`` and ``n = L0 + 32``.
+The header estimate uses the preamble and the header: ``Q = q(pre) + q(hdr)``, ``P = E(pre) + E(hdr)``, ``n = L0 + 32``, ``k = 2`` and ``M = mag(pre) + mag(hdr)``.
 It sets the burst's gain and ``trk_seg_scale`` before the first segment is sent.
-The burst estimate adds every pilot block whose SEG unit the reader has taken (``M``, ``P`` and ``n`` grow by the block's raw magnitude, ``E`` and 4), and its ``esno`` goes out on ``trk_bend_esno``.
+The LLR scale follows the same estimator as the reported value, so that the LLRs of a burst carry no more bias than its record.
+The burst estimate adds every pilot block whose SEG unit the reader has taken (``Q``, ``P``, ``n`` and ``k`` grow by the block's ``mag^2 >> 2``, ``E``, 4 and 1), and its ``esno`` goes out on ``trk_bend_esno``.
+It forms no gain.
 A burst that ends before its 32nd HDR symbol has no estimate and reports ``esno = -32768``.
 The LLR scale is 0 to 65535 only, so an estimate above 27 dB saturates it.
 
@@ -162,6 +183,10 @@ The range runs from below the threshold of the lowest-rate QPSK code to a few dB
 The loop averages several bursts of a terminal before it moves it. Averaging removes the spread but not the bias, so we hold the bias to a quarter of a MODCOD step.
 No estimate from the n known symbols of one burst can have a smaller spread than the bound above (0.48 to 0.80 dB at n = 88, the 16APSK burst of N = 1,536 with L0 = 32, and 0.25 to 0.42 dB at n = 320, the QPSK burst of N = 6,144 with L0 = 96).
 The number of bursts the loop must average for a given accuracy grows with the square of the spread, and the factor of 1.25 keeps it within about 1.6 times the least.
+
+The estimator above leaves two small biases. The noise sum has ``2 (n - k)`` real degrees of freedom, so the ratio reads high by a factor of about ``(n - k) / (n - k - 1)``, at most +0.06 dB at n = 88.
+The mean in dB of a spread estimate reads low by about ``s^2 / 8.69`` dB for a spread of ``s`` dB, at most -0.09 dB at 0 dB.
+A block phase also costs the estimate a degree of freedom, so its spread is about ``sqrt(n / (n - k))`` times the bound at high Es/N0, 1.12 times for the QPSK burst of N = 6,144 with L0 = 32.
 
 The bounds apply to bursts with white Gaussian noise, a constant carrier phase and a constant frequency offset within half of the lre estimator range, whose header is decoded correctly.
 Phase noise and frequency drift are not covered.

@@ -88,16 +88,18 @@ def known_estimate(i, q, uw, segments):
     for k, (x, y) in enumerate(head):
         header.add(x, y, *trk.known_point(trk.KIND_HDR, k, 0, int(bits[k])))
 
-    sums = [trk.cordic(preamble.c_re, preamble.c_im)[1] + trk.cordic(header.c_re, header.c_im)[1],
-            preamble.energy + header.energy, preamble.count + HEADER_SYMS]
+    sums = [trk.block_power(trk.cordic(preamble.c_re, preamble.c_im)[1], preamble.count) +
+            trk.block_power(trk.cordic(header.c_re, header.c_im)[1], HEADER_SYMS),
+            preamble.energy + header.energy, preamble.count + HEADER_SYMS, 2]
     for segment in range(segments):
         pilots = trk.Block()
         start = l0 + HEADER_SYMS + segment * PERIOD + trk.SEG_SYMS
         for index in range(start, start + trk.PILOT_SYMS):
             pilots.add(*derotated(index), 1, 1)
-        sums[0] += trk.cordic(pilots.c_re, pilots.c_im)[1]
+        sums[0] += trk.block_power(trk.cordic(pilots.c_re, pilots.c_im)[1], trk.PILOT_SYMS)
         sums[1] += pilots.energy
         sums[2] += trk.PILOT_SYMS
+        sums[3] += 1
     return h6, trk.estimate(*sums)[0]
 
 

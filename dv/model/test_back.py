@@ -87,11 +87,14 @@ for offset in (-0.02, 0.0, 0.011, 0.028):
 for esno_db in (5.0, 12.0, 20.0):
     points = 4096 * np.exp(1j * np.pi / 4) * np.ones(4096)
     noise = 4096 * np.sqrt(0.5 / 10 ** (esno_db / 10)) * (rng.standard_normal(4096) + 1j * rng.standard_normal(4096))
-    block = trk.Block()
-    for value in np.round(points + noise):
-        block.add(int(value.real), int(value.imag), 1, 1)
-    magnitude = trk.cordic(block.c_re, block.c_im)[1]
-    esno, scale, _, _ = trk.estimate(magnitude, block.energy, block.count)
+    power = energy = 0
+    for start in range(0, 4096, 64):
+        block = trk.Block()
+        for value in np.round(points[start:start + 64] + noise[start:start + 64]):
+            block.add(int(value.real), int(value.imag), 1, 1)
+        power += trk.block_power(trk.cordic(block.c_re, block.c_im)[1], block.count)
+        energy += block.energy
+    esno, scale = trk.estimate(power, energy, 4096, 64)
     assert abs(esno / 256.0 - esno_db) < 0.3, (esno / 256.0, esno_db)
     assert abs(scale - 4096 * 10 ** (esno / 2560.0) / 8) < 0.02 * scale + 2
 

@@ -21,6 +21,10 @@ LG = [_round(4096 * math.log2(1 + f / 128)) for f in range(128)]
 EX = [_round(32768 * 2 ** (i / 256)) for i in range(256)]
 QS = [_round(16384 * math.sin(2 * math.pi * i / 1024)) for i in range(257)]
 WEIGHT = [_round(65536 * (2 * j + 5) / 136) for j in range(SEG_SYMS)]
+RECIP = [_round(2 ** 23 / f) for f in range(64, 128)]
+
+# round(2^17 K^2) with K the gain of the 15 micro-rotations
+CORDIC_GAIN_SQ = _round(131072 * math.prod(1 + 2.0 ** (-2 * i) for i in range(15)))
 
 
 def _sat16(x):
@@ -83,13 +87,22 @@ def lg(x):
     return 4096 * e + LG[f]
 
 
-def estimate(magnitude, energy, count):
-    """(esno in 1/256 dB, LLR scale Q4.12, gain mantissa, gain shift)."""
-    mc = (magnitude * 39797 + 32768) >> 16
-    d = ((count * energy) << 9) - mc * mc
-    if d < 1:
-        d = 1
-    lr = 2 * lg(mc) - lg(d)
+def block_power(magnitude, count):
+    """|C|^2 / n of one block from its raw CORDIC magnitude, with the CORDIC gain squared."""
+    count = max(1, int(count))
+    if count > 127:
+        raise ValueError('block of %d symbols' % count)
+    e = count.bit_length() - 1
+    f = count << (6 - e)
+    return (int(magnitude) ** 2 * RECIP[f - 64]) >> (17 + e)
+
+
+def estimate(power, energy, count, blocks):
+    """(esno in 1/256 dB, LLR scale Q4.12) from the block powers, energies, symbols and blocks of an estimate."""
+    energy_term = (energy * CORDIC_GAIN_SQ + 128) >> 8
+    signal = count * power - blocks * energy_term
+    noise = energy_term - power
+    lr = lg(signal) - lg(noise) - lg(count)
     esno = _sat16((lr * 12330 + 32768) >> 16)
     t = lr + 36864
     e = t >> 12
@@ -99,10 +112,14 @@ def estimate(magnitude, energy, count):
         scale = 65535
     else:
         scale = (EX[(t >> 4) % 256] << e) >> 15
+    return esno, scale
+
+
+def gain(magnitude, count):
+    """(gain mantissa, gain shift) to unit amplitude from the magnitude sum of an estimate."""
+    mc = (magnitude * 39797 + 32768) >> 16
     tg = 51200 + lg(count) - lg(mc)
-    gain = EX[(tg >> 4) % 256]
-    shift = min(31, max(1, 15 - (tg >> 12)))
-    return esno, scale, gain, shift
+    return EX[(tg >> 4) % 256], min(31, max(1, 15 - (tg >> 12)))
 
 
 def sincos(phase):
@@ -210,9 +227,10 @@ class Stream:
         phase_h, mag_h = cordic(block.c_re, block.c_im)
         pre = burst.pre
         mag_p = cordic(pre.c_re, pre.c_im)[1]
-        burst.sums = [mag_p + mag_h, pre.energy + block.energy, pre.count + 32]
-        _, burst.scale, gain, shift = estimate(*burst.sums)
-        burst.gain = (gain, shift)
+        burst.sums = [block_power(mag_p, pre.count) + block_power(mag_h, 32), pre.energy + block.energy,
+                      pre.count + 32, 2]
+        _, burst.scale = estimate(*burst.sums)
+        burst.gain = gain(mag_p + mag_h, pre.count + 32)
         burst.anchor = phase_h
 
     def _payload(self, car, burst, i, q):
@@ -233,9 +251,10 @@ class Stream:
             phase = (burst.anchor + ((delta * WEIGHT[j]) >> 16)) % 65536
             out_i, out_q = correct(i, q, phase, *burst.gain)
             self.segments.append((car, int(j == 0), int(j == SEG_SYMS - 1), out_i, out_q, burst.mc, burst.scale))
-        burst.sums[0] += magnitude
+        burst.sums[0] += block_power(magnitude, PILOT_SYMS)
         burst.sums[1] += burst.pilots.energy
         burst.sums[2] += PILOT_SYMS
+        burst.sums[3] += 1
         burst.anchor = phase_b
         burst.data = []
         burst.pilots = Block()
