@@ -41,6 +41,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_est.v" -match "*'esno_rounde
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rot.v" -match "*'sum_i'*"
 // The derotated Q keeps the rounded quotient bits of the product sum.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rot.v" -match "*'sum_q'*"
+// The header block power keeps bits 48:5 of the squared magnitude, which never reaches bit 49.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_est.v" -match "*'hdr_square_bits'*"
+// The energy term keeps the rounded quotient bits of the product, which never reaches bit 52.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_est.v" -match "*'tk_rounded'*"
+// The pilot block power is the squared magnitude over 4, so the two lowest bits are dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rd_burst.v" -match "*'pilot_square'*"
+// Bit 6 of the normalized preamble count is the leading one, which the table index leaves out.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rd_req.v" -match "*'pre_norm'*"
+// The preamble block power never reaches bit 44, the width of the power sums.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_rd_req.v" -match "*'pre_shifted'*"
 // The exponent table index drops the four lowest bits of the gain logarithm.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/dbd_trk_est.v" -match "*'gain_log10'*"
 // The scale keeps bits 30:15 of the shifted mantissa.

@@ -57,6 +57,7 @@ rtl/trk/dbd_trk_lg_rom.v
 rtl/trk/dbd_trk_ex_rom.v
 rtl/trk/dbd_trk_qs_rom.v
 rtl/trk/dbd_trk_weight_rom.v
+rtl/trk/dbd_trk_recip_rom.v
 rtl/trk/dbd_trk_cordic.v
 rtl/trk/dbd_trk_lg.v
 rtl/trk/dbd_trk_wr.v

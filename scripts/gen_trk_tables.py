@@ -44,6 +44,12 @@ def weight_rom():
     return module("dbd_trk_weight_rom", ports, "index", "value", rows)
 
 
+def recip_rom():
+    rows = [f"      6'd{f - 64}: value = 18'd{rnd(2 ** 23 / f)};" for f in range(64, 128)]
+    ports = "    input  wire [5:0]  index,\n    output reg  [17:0] value"
+    return module("dbd_trk_recip_rom", ports, "index", "value", rows)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=os.path.join(os.path.dirname(__file__), "..", "rtl", "trk"))
@@ -53,6 +59,7 @@ def main():
         "dbd_trk_ex_rom.v": ex_rom(),
         "dbd_trk_qs_rom.v": qs_rom(),
         "dbd_trk_weight_rom.v": weight_rom(),
+        "dbd_trk_recip_rom.v": recip_rom(),
     }
     for name, text in tables.items():
         with open(os.path.join(args.out, name), "w") as handle:

@@ -45,15 +45,19 @@ localparam TRK_PHASE_W      = 16;
 
 // BURST TOTALS AND ESTIMATES
 localparam TRK_MSUM_W       = 27;
+localparam TRK_QSUM_W       = 44;    // block powers and energy term, with the CORDIC gain squared
+localparam TRK_KSUM_W       = 7;     // blocks
+localparam TRK_RECIP_W      = 18;
 localparam TRK_PSUM_W       = 32;
 localparam TRK_NSUM_W       = 9;
 localparam TRK_MC_W         = 27;    // magnitude sum without CORDIC gain
-localparam TRK_D_W          = 56;
+localparam TRK_U_W          = 56;    // n Q - k T
 localparam TRK_LG_W         = 18;    // log2 in 1/4096
 localparam TRK_LR_W         = 20;
 localparam TRK_GAIN_W       = 16;    // EX mantissa, 2^15 .. 2^16
 localparam TRK_SHIFT_W      = 5;
 localparam TRK_CORDIC_GAIN  = 39797; // round(2^16 / 1.64676)
+localparam TRK_CORDIC_GAIN_SQ = 355444; // round(2^17 * 2.711819)
 localparam TRK_DB_PER_LG    = 12330; // round(2^16 * 256 * 10 log10(2) / 4096)
 localparam TRK_SCALE_OFS    = 36864; // log2(512) in 1/4096
 localparam TRK_GAIN_OFS     = 51200; // log2(4096 sqrt(2)) in 1/4096

@@ -183,8 +183,10 @@ module dbd_trk (
   wire signed [TRK_C_W-1:0] est_in_x;
   wire signed [TRK_C_W-1:0] est_in_y;
   wire [TRK_MSUM_W-1:0] est_in_msum;
+  wire [TRK_QSUM_W-1:0] est_in_qsum;
   wire [TRK_PSUM_W-1:0] est_in_psum;
   wire [TRK_NSUM_W-1:0] est_in_nsum;
+  wire [TRK_KSUM_W-1:0] est_in_ksum;
   wire [DBD_MC_W-1:0] est_in_mc;
   wire [DBD_END_W-1:0] est_in_code;
   wire est_in_none;
@@ -192,7 +194,7 @@ module dbd_trk (
   wire [TRK_GAIN_W-1:0] est_out_gain;
   wire [TRK_SHIFT_W-1:0] est_out_shift;
   wire [DBD_SCALE_W-1:0] est_out_scale;
-  wire [TRK_MSUM_W-1:0] est_out_msum;
+  wire [TRK_QSUM_W-1:0] est_out_qsum;
   wire [TRK_PSUM_W-1:0] est_out_psum;
   wire [TRK_NSUM_W-1:0] est_out_nsum;
   wire [DBD_MC_W-1:0] est_out_mc;
@@ -236,8 +238,10 @@ module dbd_trk (
       .est_in_x(est_in_x),
       .est_in_y(est_in_y),
       .est_in_msum(est_in_msum),
+      .est_in_qsum(est_in_qsum),
       .est_in_psum(est_in_psum),
       .est_in_nsum(est_in_nsum),
+      .est_in_ksum(est_in_ksum),
       .est_in_mc(est_in_mc),
       .est_in_code(est_in_code),
       .est_in_none(est_in_none),
@@ -248,7 +252,7 @@ module dbd_trk (
       .est_out_gain(est_out_gain),
       .est_out_shift(est_out_shift),
       .est_out_scale(est_out_scale),
-      .est_out_msum(est_out_msum),
+      .est_out_qsum(est_out_qsum),
       .est_out_psum(est_out_psum),
       .est_out_nsum(est_out_nsum),
       .est_out_mc(est_out_mc),
@@ -279,8 +283,10 @@ module dbd_trk (
       .est_in_x($unsigned(est_in_x)),
       .est_in_y($unsigned(est_in_y)),
       .est_in_msum(est_in_msum),
+      .est_in_qsum(est_in_qsum),
       .est_in_psum(est_in_psum),
       .est_in_nsum(est_in_nsum),
+      .est_in_ksum(est_in_ksum),
       .est_in_mc(est_in_mc),
       .est_in_code(est_in_code),
       .est_in_none(est_in_none),
@@ -292,7 +298,7 @@ module dbd_trk (
       .est_out_shift(est_out_shift),
       .est_out_scale(est_out_scale),
       .est_out_esno(est_out_esno),
-      .est_out_msum(est_out_msum),
+      .est_out_qsum(est_out_qsum),
       .est_out_psum(est_out_psum),
       .est_out_nsum(est_out_nsum),
       .est_out_mc(est_out_mc),

@@ -8,8 +8,10 @@ module dbd_trk_est (
     est_in_x,
     est_in_y,
     est_in_msum,
+    est_in_qsum,
     est_in_psum,
     est_in_nsum,
+    est_in_ksum,
     est_in_mc,
     est_in_code,
     est_in_none,
@@ -21,7 +23,7 @@ module dbd_trk_est (
     est_out_shift,
     est_out_scale,
     est_out_esno,
-    est_out_msum,
+    est_out_qsum,
     est_out_psum,
     est_out_nsum,
     est_out_mc,
@@ -31,11 +33,14 @@ module dbd_trk_est (
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
 
-  localparam TAG_W = 1 + DBD_CAR_W + TRK_MSUM_W + TRK_PSUM_W + TRK_NSUM_W + DBD_MC_W + DBD_END_W + 1;
-  localparam FIELD_W = TAG_W + TRK_PHASE_W;
-  localparam NP_W = TRK_PSUM_W + TRK_NSUM_W + 2;
+  localparam EARLY_W = TRK_MSUM_W + TRK_QSUM_W + TRK_KSUM_W;
+  localparam FIELD_W = 1 + DBD_CAR_W + TRK_PSUM_W + TRK_NSUM_W + DBD_MC_W + DBD_END_W + 1 + TRK_PHASE_W;
+  localparam TAG_W = EARLY_W + FIELD_W - TRK_PHASE_W;
   localparam MC_PROD_W = TRK_MSUM_W + 1 + 17;
-  localparam SQ_W = 2 * (TRK_MC_W + 1);
+  localparam TK_PROD_W = TRK_PSUM_W + 1 + 20;
+  localparam HSQ_W = 2 * (TRK_MAG_W + 1);
+  localparam NQ_W = TRK_QSUM_W + TRK_NSUM_W + 2;
+  localparam KT_W = TRK_QSUM_W + TRK_KSUM_W + 2;
   localparam ESNO_PROD_W = TRK_LR_W + 16;
   localparam DEPTH = 13;
 
@@ -47,8 +52,10 @@ module dbd_trk_est (
   input wire [TRK_C_W-1:0] est_in_x;
   input wire [TRK_C_W-1:0] est_in_y;
   input wire [TRK_MSUM_W-1:0] est_in_msum;
+  input wire [TRK_QSUM_W-1:0] est_in_qsum;
   input wire [TRK_PSUM_W-1:0] est_in_psum;
   input wire [TRK_NSUM_W-1:0] est_in_nsum;
+  input wire [TRK_KSUM_W-1:0] est_in_ksum;
   input wire [DBD_MC_W-1:0] est_in_mc;
   input wire [DBD_END_W-1:0] est_in_code;
   input wire est_in_none;
@@ -60,7 +67,7 @@ module dbd_trk_est (
   output reg [TRK_SHIFT_W-1:0] est_out_shift;
   output reg [DBD_SCALE_W-1:0] est_out_scale;
   output reg [DBD_ESNO_W-1:0] est_out_esno;
-  output reg [TRK_MSUM_W-1:0] est_out_msum;
+  output reg [TRK_QSUM_W-1:0] est_out_qsum;
   output wire [TRK_PSUM_W-1:0] est_out_psum;
   output wire [TRK_NSUM_W-1:0] est_out_nsum;
   output wire [DBD_MC_W-1:0] est_out_mc;
@@ -81,9 +88,11 @@ module dbd_trk_est (
       .in_x(est_in_x),
       .in_y(est_in_y),
       .in_tag({
+        est_in_msum,
+        est_in_qsum,
+        est_in_ksum,
         est_in_hdr,
         est_in_car,
-        est_in_msum,
         est_in_psum,
         est_in_nsum,
         est_in_mc,
@@ -95,6 +104,13 @@ module dbd_trk_est (
       .out_mag(cordic_mag),
       .out_tag(cordic_tag)
   );
+
+  wire [TRK_MSUM_W-1:0] in_msum;
+  wire [TRK_QSUM_W-1:0] in_qsum;
+  wire [TRK_KSUM_W-1:0] in_ksum;
+  wire [FIELD_W-TRK_PHASE_W-1:0] in_field;
+
+  assign {in_msum, in_qsum, in_ksum, in_field} = cordic_tag;
 
   // FIELD DELAY LINE
   reg valid_q[1:DEPTH];
@@ -115,25 +131,20 @@ module dbd_trk_est (
   end
 
   always @(posedge clk) begin
-    field_q[1] <= {cordic_tag, cordic_phase};
+    field_q[1] <= {in_field, cordic_phase};
     for (s = 2; s <= DEPTH; s = s + 1) begin
       field_q[s] <= field_q[s-1];
     end
   end
 
-  wire [TRK_MSUM_W-1:0] in_msum = cordic_tag[TAG_W-1-1-DBD_CAR_W-:TRK_MSUM_W];
   wire [TRK_PSUM_W-1:0] f1_psum = field_q[1][TRK_PHASE_W+DBD_END_W+1+DBD_MC_W+TRK_NSUM_W+:TRK_PSUM_W];
-  wire [TRK_NSUM_W-1:0] f1_nsum = field_q[1][TRK_PHASE_W+DBD_END_W+1+DBD_MC_W+:TRK_NSUM_W];
   wire [TRK_NSUM_W-1:0] f4_nsum = field_q[4][TRK_PHASE_W+DBD_END_W+1+DBD_MC_W+:TRK_NSUM_W];
 
   // MAGNITUDE SUM WITHOUT CORDIC GAIN
-  reg [TRK_MSUM_W-1:0] msum_q[1:DEPTH];
+  reg [TRK_MSUM_W-1:0] msum1;
 
   always @(posedge clk) begin
-    msum_q[1] <= in_msum + {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, cordic_mag};
-    for (s = 2; s <= DEPTH; s = s + 1) begin
-      msum_q[s] <= msum_q[s-1];
-    end
+    msum1 <= in_msum + {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, cordic_mag};
   end
 
   wire signed [MC_PROD_W-1:0] mc_product;
@@ -143,48 +154,107 @@ module dbd_trk_est (
       .B_W(17)
   ) u_mc (
       .clk(clk),
-      .a($signed({1'b0, msum_q[1]})),
+      .a($signed({1'b0, msum1})),
       .b(17'sd39797),
       .product(mc_product)
   );
 
-  wire signed [NP_W-1:0] np_product;
-
-  dbd_mult #(
-      .A_W(TRK_PSUM_W + 1),
-      .B_W(TRK_NSUM_W + 1)
-  ) u_np (
-      .clk(clk),
-      .a($signed({1'b0, f1_psum})),
-      .b($signed({1'b0, f1_nsum})),
-      .product(np_product)
-  );
-
-  reg [TRK_MC_W-1:0] mc4;
-  reg [NP_W-1:0] np4;
+  reg  [ TRK_MC_W-1:0] mc4;
   wire [MC_PROD_W-1:0] mc_rounded = $unsigned(mc_product) + 45'd32768;
 
   always @(posedge clk) begin
     mc4 <= mc_rounded[TRK_MC_W+15:16];
-    np4 <= $unsigned(np_product);
   end
 
-  // SQUARE AND LOGS
-  wire signed [SQ_W-1:0] square;
+  // BLOCK POWERS AND ENERGY TERM
+  wire signed [HSQ_W-1:0] hdr_square;
+  wire signed [TK_PROD_W-1:0] tk_product;
 
   dbd_mult #(
-      .A_W(TRK_MC_W + 1),
-      .B_W(TRK_MC_W + 1)
-  ) u_square (
+      .A_W(TRK_MAG_W + 1),
+      .B_W(TRK_MAG_W + 1)
+  ) u_hdr_square (
       .clk(clk),
-      .a($signed({1'b0, mc4})),
-      .b($signed({1'b0, mc4})),
-      .product(square)
+      .a($signed({1'b0, cordic_mag})),
+      .b($signed({1'b0, cordic_mag})),
+      .product(hdr_square)
   );
 
+  dbd_mult #(
+      .A_W(TRK_PSUM_W + 1),
+      .B_W(20)
+  ) u_tk (
+      .clk(clk),
+      .a($signed({1'b0, f1_psum})),
+      .b(20'sd355444),
+      .product(tk_product)
+  );
+
+  reg [TRK_QSUM_W-1:0] qbase1;
+  reg [TRK_QSUM_W-1:0] qbase2;
+  reg [TRK_KSUM_W-1:0] ksum_q[1:4];
+  reg [TRK_QSUM_W-1:0] qsum_q[3:DEPTH-1];
+  reg [TRK_QSUM_W-1:0] tk4;
+  wire [HSQ_W-1:0] hdr_square_bits = $unsigned(hdr_square);
+  wire [TK_PROD_W-1:0] tk_rounded = $unsigned(tk_product) + 53'd128;
+
+  always @(posedge clk) begin
+    qbase1 <= in_qsum;
+    qbase2 <= qbase1;
+    ksum_q[1] <= in_ksum;
+    for (s = 2; s <= 4; s = s + 1) begin
+      ksum_q[s] <= ksum_q[s-1];
+    end
+    qsum_q[3] <= qbase2 + hdr_square_bits[TRK_QSUM_W+4:5];
+    for (s = 4; s <= DEPTH - 1; s = s + 1) begin
+      qsum_q[s] <= qsum_q[s-1];
+    end
+    tk4 <= tk_rounded[TRK_QSUM_W+7:8];
+  end
+
+  // SIGNAL AND NOISE TERMS
+  wire signed [NQ_W-1:0] nq_product;
+  wire signed [KT_W-1:0] kt_product;
+
+  dbd_mult #(
+      .A_W(TRK_QSUM_W + 1),
+      .B_W(TRK_NSUM_W + 1)
+  ) u_nq (
+      .clk(clk),
+      .a($signed({1'b0, qsum_q[4]})),
+      .b($signed({1'b0, f4_nsum})),
+      .product(nq_product)
+  );
+
+  dbd_mult #(
+      .A_W(TRK_QSUM_W + 1),
+      .B_W(TRK_KSUM_W + 1)
+  ) u_kt (
+      .clk(clk),
+      .a($signed({1'b0, tk4})),
+      .b($signed({1'b0, ksum_q[4]})),
+      .product(kt_product)
+  );
+
+  wire signed [TRK_QSUM_W:0] v_raw = $signed({1'b0, tk4}) - $signed({1'b0, qsum_q[4]});
+  wire signed [TRK_U_W-1:0] u_raw = $signed(
+      {{(TRK_U_W - NQ_W) {nq_product[NQ_W-1]}}, nq_product}
+  ) - $signed(
+      {{(TRK_U_W - KT_W) {kt_product[KT_W-1]}}, kt_product}
+  );
+  reg [TRK_QSUM_W-1:0] v5;
+  reg [TRK_U_W-2:0] u7;
+
+  always @(posedge clk) begin
+    v5 <= (v_raw < 1) ? {{(TRK_QSUM_W - 1) {1'b0}}, 1'b1} : v_raw[TRK_QSUM_W-1:0];
+    u7 <= (u_raw < 1) ? {{(TRK_U_W - 2) {1'b0}}, 1'b1} : u_raw[TRK_U_W-2:0];
+  end
+
+  // LOGS
   wire [TRK_LG_W-1:0] lg_m;
   wire [TRK_LG_W-1:0] lg_n;
-  wire [TRK_LG_W-1:0] lg_d;
+  wire [TRK_LG_W-1:0] lg_v;
+  wire [TRK_LG_W-1:0] lg_u;
 
   dbd_trk_lg #(
       .IN_W(TRK_MC_W)
@@ -202,42 +272,38 @@ module dbd_trk_est (
       .out_lg(lg_n)
   );
 
-  reg [NP_W-1:0] np5;
-  reg [NP_W-1:0] np6;
-
-  always @(posedge clk) begin
-    np5 <= np4;
-    np6 <= np5;
-  end
-
-  wire signed [TRK_D_W-1:0] energy_term = $signed({{(TRK_D_W - NP_W - 9) {1'b0}}, np6, 9'd0});
-  wire signed [TRK_D_W-1:0] d_raw = energy_term - square;
-  reg [TRK_D_W-2:0] d7;
-  reg [TRK_LG_W-1:0] lg_m7;
-  reg [TRK_LG_W-1:0] lg_n7;
-
-  always @(posedge clk) begin
-    d7 <= (d_raw < 1) ? {{(TRK_D_W - 2) {1'b0}}, 1'b1} : d_raw[TRK_D_W-2:0];
-    lg_m7 <= lg_m;
-    lg_n7 <= lg_n;
-  end
-
   dbd_trk_lg #(
-      .IN_W(TRK_D_W - 1)
-  ) u_lg_d (
+      .IN_W(TRK_QSUM_W)
+  ) u_lg_v (
       .clk(clk),
-      .in_value(d7),
-      .out_lg(lg_d)
+      .in_value(v5),
+      .out_lg(lg_v)
   );
 
+  dbd_trk_lg #(
+      .IN_W(TRK_U_W - 1)
+  ) u_lg_u (
+      .clk(clk),
+      .in_value(u7),
+      .out_lg(lg_u)
+  );
+
+  reg [TRK_LG_W-1:0] lg_m7;
+  reg [TRK_LG_W-1:0] lg_n7;
+  reg [TRK_LG_W-1:0] lg_v8;
   reg [TRK_LG_W-1:0] lg_m8;
   reg [TRK_LG_W-1:0] lg_n8;
+  reg [TRK_LG_W-1:0] lg_v9;
   reg [TRK_LG_W-1:0] lg_m9;
   reg [TRK_LG_W-1:0] lg_n9;
 
   always @(posedge clk) begin
+    lg_m7 <= lg_m;
+    lg_n7 <= lg_n;
+    lg_v8 <= lg_v;
     lg_m8 <= lg_m7;
     lg_n8 <= lg_n7;
+    lg_v9 <= lg_v8;
     lg_m9 <= lg_m8;
     lg_n9 <= lg_n8;
   end
@@ -245,12 +311,13 @@ module dbd_trk_est (
   // LOG RATIOS
   wire signed [TRK_LR_W-1:0] lg_m_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_m9});
   wire signed [TRK_LR_W-1:0] lg_n_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_n9});
-  wire signed [TRK_LR_W-1:0] lg_d_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_d});
+  wire signed [TRK_LR_W-1:0] lg_v_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_v9});
+  wire signed [TRK_LR_W-1:0] lg_u_s = $signed({{(TRK_LR_W - TRK_LG_W) {1'b0}}, lg_u});
   reg signed  [TRK_LR_W-1:0] ratio10;
   reg signed  [TRK_LR_W-1:0] gain_log10;
 
   always @(posedge clk) begin
-    ratio10 <= (lg_m_s <<< 1) - lg_d_s;
+    ratio10 <= lg_u_s - lg_v_s - lg_n_s;
     gain_log10 <= TRK_GAIN_OFS + lg_n_s - lg_m_s;
   end
 
@@ -338,7 +405,7 @@ module dbd_trk_est (
     est_out_gain  <= gain12;
     est_out_shift <= shift12;
     est_out_scale <= scale12;
-    est_out_msum  <= msum_q[DEPTH-1];
+    est_out_qsum  <= qsum_q[DEPTH-1];
     if (last_none) begin
       est_out_esno <= TRK_ESNO_NONE;
     end else if (esno_db > 32767) begin

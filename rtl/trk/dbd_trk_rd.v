@@ -23,8 +23,10 @@ module dbd_trk_rd (
     est_in_x,
     est_in_y,
     est_in_msum,
+    est_in_qsum,
     est_in_psum,
     est_in_nsum,
+    est_in_ksum,
     est_in_mc,
     est_in_code,
     est_in_none,
@@ -35,7 +37,7 @@ module dbd_trk_rd (
     est_out_gain,
     est_out_shift,
     est_out_scale,
-    est_out_msum,
+    est_out_qsum,
     est_out_psum,
     est_out_nsum,
     est_out_mc,
@@ -87,8 +89,10 @@ module dbd_trk_rd (
   output signed [TRK_C_W-1:0] est_in_x;
   output signed [TRK_C_W-1:0] est_in_y;
   output wire [TRK_MSUM_W-1:0] est_in_msum;
+  output wire [TRK_QSUM_W-1:0] est_in_qsum;
   output wire [TRK_PSUM_W-1:0] est_in_psum;
   output wire [TRK_NSUM_W-1:0] est_in_nsum;
+  output wire [TRK_KSUM_W-1:0] est_in_ksum;
   output wire [DBD_MC_W-1:0] est_in_mc;
   output wire [DBD_END_W-1:0] est_in_code;
   output wire est_in_none;
@@ -99,7 +103,7 @@ module dbd_trk_rd (
   input wire [TRK_GAIN_W-1:0] est_out_gain;
   input wire [TRK_SHIFT_W-1:0] est_out_shift;
   input wire [DBD_SCALE_W-1:0] est_out_scale;
-  input wire [TRK_MSUM_W-1:0] est_out_msum;
+  input wire [TRK_QSUM_W-1:0] est_out_qsum;
   input wire [TRK_PSUM_W-1:0] est_out_psum;
   input wire [TRK_NSUM_W-1:0] est_out_nsum;
   input wire [DBD_MC_W-1:0] est_out_mc;
@@ -166,9 +170,10 @@ module dbd_trk_rd (
   );
 
   // BURST STATE AND SEGMENTS
-  wire [DBD_NCAR*TRK_MSUM_W-1:0] burst_msum;
+  wire [DBD_NCAR*TRK_QSUM_W-1:0] burst_qsum;
   wire [DBD_NCAR*TRK_PSUM_W-1:0] burst_psum;
   wire [DBD_NCAR*TRK_NSUM_W-1:0] burst_nsum;
+  wire [DBD_NCAR*TRK_KSUM_W-1:0] burst_ksum;
 
   dbd_trk_rd_burst u_burst (
       .clk(clk),
@@ -187,7 +192,7 @@ module dbd_trk_rd (
       .est_out_gain(est_out_gain),
       .est_out_shift(est_out_shift),
       .est_out_scale(est_out_scale),
-      .est_out_msum(est_out_msum),
+      .est_out_qsum(est_out_qsum),
       .est_out_psum(est_out_psum),
       .est_out_nsum(est_out_nsum),
       .est_out_mc(est_out_mc),
@@ -204,9 +209,10 @@ module dbd_trk_rd (
       .rot_shift(rot_shift),
       .rot_scale(rot_scale),
       .rot_mc(rot_mc),
-      .burst_msum(burst_msum),
+      .burst_qsum(burst_qsum),
       .burst_psum(burst_psum),
-      .burst_nsum(burst_nsum)
+      .burst_nsum(burst_nsum),
+      .burst_ksum(burst_ksum)
   );
 
   // HEADER CORRELATION
@@ -252,17 +258,20 @@ module dbd_trk_rd (
       .hdr_x_total(hdr_x_total),
       .hdr_y_total(hdr_y_total),
       .hdr_e_total(hdr_e_total),
-      .burst_msum(burst_msum),
+      .burst_qsum(burst_qsum),
       .burst_psum(burst_psum),
       .burst_nsum(burst_nsum),
+      .burst_ksum(burst_ksum),
       .est_in_valid(est_in_valid),
       .est_in_hdr(est_in_hdr),
       .est_in_car(est_in_car),
       .est_in_x(est_in_x),
       .est_in_y(est_in_y),
       .est_in_msum(est_in_msum),
+      .est_in_qsum(est_in_qsum),
       .est_in_psum(est_in_psum),
       .est_in_nsum(est_in_nsum),
+      .est_in_ksum(est_in_ksum),
       .est_in_mc(est_in_mc),
       .est_in_code(est_in_code),
       .est_in_none(est_in_none)

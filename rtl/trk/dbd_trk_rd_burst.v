@@ -16,7 +16,7 @@ module dbd_trk_rd_burst (
     est_out_gain,
     est_out_shift,
     est_out_scale,
-    est_out_msum,
+    est_out_qsum,
     est_out_psum,
     est_out_nsum,
     est_out_mc,
@@ -33,9 +33,10 @@ module dbd_trk_rd_burst (
     rot_shift,
     rot_scale,
     rot_mc,
-    burst_msum,
+    burst_qsum,
     burst_psum,
-    burst_nsum
+    burst_nsum,
+    burst_ksum
 );
 
   `include "dbd_defs.vh"
@@ -45,8 +46,10 @@ module dbd_trk_rd_burst (
   localparam STEP_W = 7;
   localparam [STEP_W-1:0] STEP_SEG_LAST = DBD_SEG_SYMS;
   localparam [TRK_NSUM_W-1:0] NSUM_PILOT = DBD_PILOT_SYMS;
-  localparam MSUM_LO_W = TRK_MSUM_W / 2;
-  localparam MSUM_HI_W = TRK_MSUM_W - MSUM_LO_W;
+  localparam [TRK_KSUM_W-1:0] KSUM_HDR = 2;
+  localparam PIL_SQ_W = 2 * (TRK_PIL_MAG_W + 1);
+  localparam QSUM_LO_W = TRK_QSUM_W / 2;
+  localparam QSUM_HI_W = TRK_QSUM_W - QSUM_LO_W;
   localparam PSUM_LO_W = TRK_PSUM_W / 2;
   localparam PSUM_HI_W = TRK_PSUM_W - PSUM_LO_W;
 
@@ -66,7 +69,7 @@ module dbd_trk_rd_burst (
   input wire [TRK_GAIN_W-1:0] est_out_gain;
   input wire [TRK_SHIFT_W-1:0] est_out_shift;
   input wire [DBD_SCALE_W-1:0] est_out_scale;
-  input wire [TRK_MSUM_W-1:0] est_out_msum;
+  input wire [TRK_QSUM_W-1:0] est_out_qsum;
   input wire [TRK_PSUM_W-1:0] est_out_psum;
   input wire [TRK_NSUM_W-1:0] est_out_nsum;
   input wire [DBD_MC_W-1:0] est_out_mc;
@@ -83,9 +86,10 @@ module dbd_trk_rd_burst (
   output reg [TRK_SHIFT_W-1:0] rot_shift;
   output reg [DBD_SCALE_W-1:0] rot_scale;
   output reg [DBD_MC_W-1:0] rot_mc;
-  output wire [DBD_NCAR*TRK_MSUM_W-1:0] burst_msum;
+  output wire [DBD_NCAR*TRK_QSUM_W-1:0] burst_qsum;
   output wire [DBD_NCAR*TRK_PSUM_W-1:0] burst_psum;
   output wire [DBD_NCAR*TRK_NSUM_W-1:0] burst_nsum;
+  output wire [DBD_NCAR*TRK_KSUM_W-1:0] burst_ksum;
 
   integer c;
 
@@ -95,11 +99,12 @@ module dbd_trk_rd_burst (
   reg [TRK_SHIFT_W-1:0] gain_shift[0:DBD_NCAR-1];
   reg [DBD_SCALE_W-1:0] scale[0:DBD_NCAR-1];
   reg [DBD_MC_W-1:0] burst_mc[0:DBD_NCAR-1];
-  reg [MSUM_LO_W-1:0] msum_lo[0:DBD_NCAR-1];
-  reg [MSUM_HI_W-1:0] msum_hi[0:DBD_NCAR-1];
+  reg [QSUM_LO_W-1:0] qsum_lo[0:DBD_NCAR-1];
+  reg [QSUM_HI_W-1:0] qsum_hi[0:DBD_NCAR-1];
   reg [PSUM_LO_W-1:0] psum_lo[0:DBD_NCAR-1];
   reg [PSUM_HI_W-1:0] psum_hi[0:DBD_NCAR-1];
   reg [TRK_NSUM_W-1:0] nsum[0:DBD_NCAR-1];
+  reg [TRK_KSUM_W-1:0] ksum[0:DBD_NCAR-1];
 
   // SEGMENT SETUP
   wire setup_seen = busy && (job_step == 1);
@@ -119,20 +124,15 @@ module dbd_trk_rd_burst (
     end
   end
 
-  // Burst totals add their low halves at the segment setup and their high halves, with the
-  // registered carry, one clock later.
-  wire [TRK_MSUM_W-1:0] pilot_mag_wide = {{(TRK_MSUM_W - TRK_PIL_MAG_W) {1'b0}}, pilot_mag};
+  // Burst energy adds its low half at the segment setup and its high half, with the registered
+  // carry, one clock later.
   wire [TRK_PSUM_W-1:0] pilot_energy_wide = {{(TRK_PSUM_W - TRK_PIL_E_W) {1'b0}}, pilot_energy};
-  wire [MSUM_LO_W:0] msum_lo_next = {1'b0, msum_lo[job_car]} +
-      {1'b0, pilot_mag_wide[MSUM_LO_W-1:0]};
   wire [PSUM_LO_W:0] psum_lo_next = {1'b0, psum_lo[job_car]} +
       {1'b0, pilot_energy_wide[PSUM_LO_W-1:0]};
   wire load_job_car = est_out_valid && est_out_hdr && (est_out_car == job_car);
   reg total_high;
   reg [DBD_CAR_W-1:0] total_car;
-  reg msum_carry;
   reg psum_carry;
-  reg [MSUM_HI_W-1:0] msum_term;
   reg [PSUM_HI_W-1:0] psum_term;
 
   always @(posedge clk or negedge rst_n) begin
@@ -145,10 +145,59 @@ module dbd_trk_rd_burst (
 
   always @(posedge clk) begin
     total_car  <= job_car;
-    msum_carry <= msum_lo_next[MSUM_LO_W];
     psum_carry <= psum_lo_next[PSUM_LO_W];
-    msum_term  <= pilot_mag_wide[TRK_MSUM_W-1:MSUM_LO_W];
     psum_term  <= pilot_energy_wide[TRK_PSUM_W-1:PSUM_LO_W];
+  end
+
+  // PILOT BLOCK POWER
+  // The square leaves the multiplier two clocks after the setup. The power sum adds its low half
+  // then and its high half one clock later, and a header estimate loaded for the carrier meanwhile
+  // cancels the add.
+  wire signed [PIL_SQ_W-1:0] pilot_square;
+
+  dbd_mult #(
+      .A_W(TRK_PIL_MAG_W + 1),
+      .B_W(TRK_PIL_MAG_W + 1)
+  ) u_pilot_square (
+      .clk(clk),
+      .a($signed({1'b0, pilot_mag})),
+      .b($signed({1'b0, pilot_mag})),
+      .product(pilot_square)
+  );
+
+  reg power_wait;
+  reg power_low;
+  reg power_high;
+  reg [DBD_CAR_W-1:0] power_car[1:3];
+  reg power_carry;
+  reg [QSUM_HI_W-1:0] power_term;
+
+  wire [TRK_QSUM_W-1:0] pilot_power = {
+    {(TRK_QSUM_W - PIL_SQ_W + 2) {1'b0}}, pilot_square[PIL_SQ_W-1:2]
+  };
+  wire [QSUM_LO_W:0] qsum_lo_next = {1'b0, qsum_lo[power_car[2]]} +
+      {1'b0, pilot_power[QSUM_LO_W-1:0]};
+  wire load_car1 = est_out_valid && est_out_hdr && (est_out_car == power_car[1]);
+  wire load_car2 = est_out_valid && est_out_hdr && (est_out_car == power_car[2]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_wait <= 1'b0;
+      power_low  <= 1'b0;
+      power_high <= 1'b0;
+    end else begin
+      power_wait <= segment_setup && !load_job_car;
+      power_low  <= power_wait && !load_car1;
+      power_high <= power_low && !load_car2;
+    end
+  end
+
+  always @(posedge clk) begin
+    power_car[1] <= job_car;
+    power_car[2] <= power_car[1];
+    power_car[3] <= power_car[2];
+    power_carry  <= qsum_lo_next[QSUM_LO_W];
+    power_term   <= pilot_power[TRK_QSUM_W-1:QSUM_LO_W];
   end
 
   always @(posedge clk) begin
@@ -159,19 +208,26 @@ module dbd_trk_rd_burst (
         gain_shift[c] <= est_out_shift;
         scale[c] <= est_out_scale;
         burst_mc[c] <= est_out_mc;
-        {msum_hi[c], msum_lo[c]} <= est_out_msum;
+        {qsum_hi[c], qsum_lo[c]} <= est_out_qsum;
         {psum_hi[c], psum_lo[c]} <= est_out_psum;
         nsum[c] <= est_out_nsum;
+        ksum[c] <= KSUM_HDR;
       end else if (segment_setup && (job_car == c[DBD_CAR_W-1:0])) begin
         anchor[c]  <= pilot_phase;
-        msum_lo[c] <= msum_lo_next[MSUM_LO_W-1:0];
         psum_lo[c] <= psum_lo_next[PSUM_LO_W-1:0];
         nsum[c]    <= nsum[c] + NSUM_PILOT;
+        ksum[c]    <= ksum[c] + 1'b1;
       end
-      if (total_high && (total_car == c[DBD_CAR_W-1:0]) &&
-          !(est_out_valid && est_out_hdr && (est_out_car == c[DBD_CAR_W-1:0]))) begin
-        msum_hi[c] <= msum_hi[c] + msum_term + {{(MSUM_HI_W - 1) {1'b0}}, msum_carry};
-        psum_hi[c] <= psum_hi[c] + psum_term + {{(PSUM_HI_W - 1) {1'b0}}, psum_carry};
+      if (!(est_out_valid && est_out_hdr && (est_out_car == c[DBD_CAR_W-1:0]))) begin
+        if (total_high && (total_car == c[DBD_CAR_W-1:0])) begin
+          psum_hi[c] <= psum_hi[c] + psum_term + {{(PSUM_HI_W - 1) {1'b0}}, psum_carry};
+        end
+        if (power_low && (power_car[2] == c[DBD_CAR_W-1:0])) begin
+          qsum_lo[c] <= qsum_lo_next[QSUM_LO_W-1:0];
+        end
+        if (power_high && (power_car[3] == c[DBD_CAR_W-1:0])) begin
+          qsum_hi[c] <= qsum_hi[c] + power_term + {{(QSUM_HI_W - 1) {1'b0}}, power_carry};
+        end
       end
     end
   end
@@ -179,9 +235,10 @@ module dbd_trk_rd_burst (
   genvar g;
   generate
     for (g = 0; g < DBD_NCAR; g = g + 1) begin : g_total
-      assign burst_msum[g*TRK_MSUM_W+:TRK_MSUM_W] = {msum_hi[g], msum_lo[g]};
+      assign burst_qsum[g*TRK_QSUM_W+:TRK_QSUM_W] = {qsum_hi[g], qsum_lo[g]};
       assign burst_psum[g*TRK_PSUM_W+:TRK_PSUM_W] = {psum_hi[g], psum_lo[g]};
       assign burst_nsum[g*TRK_NSUM_W+:TRK_NSUM_W] = nsum[g];
+      assign burst_ksum[g*TRK_KSUM_W+:TRK_KSUM_W] = ksum[g];
     end
   endgenerate
 

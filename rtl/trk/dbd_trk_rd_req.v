@@ -14,17 +14,20 @@ module dbd_trk_rd_req (
     hdr_x_total,
     hdr_y_total,
     hdr_e_total,
-    burst_msum,
+    burst_qsum,
     burst_psum,
     burst_nsum,
+    burst_ksum,
     est_in_valid,
     est_in_hdr,
     est_in_car,
     est_in_x,
     est_in_y,
     est_in_msum,
+    est_in_qsum,
     est_in_psum,
     est_in_nsum,
+    est_in_ksum,
     est_in_mc,
     est_in_code,
     est_in_none
@@ -35,6 +38,9 @@ module dbd_trk_rd_req (
 
   localparam HDR_E_W = 29;
   localparam [TRK_NSUM_W-1:0] NSUM_HDR = DBD_HDR_SYMS;
+  localparam [TRK_KSUM_W-1:0] KSUM_HDR = 2;
+  localparam SQ_W = 2 * (TRK_MAG_W + 1);
+  localparam POWER_PROD_W = SQ_W + TRK_RECIP_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -50,17 +56,20 @@ module dbd_trk_rd_req (
   input wire [TRK_C_W-1:0] hdr_x_total;
   input wire [TRK_C_W-1:0] hdr_y_total;
   input wire [HDR_E_W-1:0] hdr_e_total;
-  input wire [DBD_NCAR*TRK_MSUM_W-1:0] burst_msum;
+  input wire [DBD_NCAR*TRK_QSUM_W-1:0] burst_qsum;
   input wire [DBD_NCAR*TRK_PSUM_W-1:0] burst_psum;
   input wire [DBD_NCAR*TRK_NSUM_W-1:0] burst_nsum;
+  input wire [DBD_NCAR*TRK_KSUM_W-1:0] burst_ksum;
   output reg est_in_valid;
   output reg est_in_hdr;
   output reg [DBD_CAR_W-1:0] est_in_car;
   output reg signed [TRK_C_W-1:0] est_in_x;
   output reg signed [TRK_C_W-1:0] est_in_y;
   output reg [TRK_MSUM_W-1:0] est_in_msum;
+  output reg [TRK_QSUM_W-1:0] est_in_qsum;
   output reg [TRK_PSUM_W-1:0] est_in_psum;
   output reg [TRK_NSUM_W-1:0] est_in_nsum;
+  output reg [TRK_KSUM_W-1:0] est_in_ksum;
   output reg [DBD_MC_W-1:0] est_in_mc;
   output reg [DBD_END_W-1:0] est_in_code;
   output reg est_in_none;
@@ -68,18 +77,86 @@ module dbd_trk_rd_req (
   integer c;
 
   // BURST TOTALS BY CARRIER
-  wire [TRK_MSUM_W-1:0] msum[0:DBD_NCAR-1];
+  wire [TRK_QSUM_W-1:0] qsum[0:DBD_NCAR-1];
   wire [TRK_PSUM_W-1:0] psum[0:DBD_NCAR-1];
   wire [TRK_NSUM_W-1:0] nsum[0:DBD_NCAR-1];
+  wire [TRK_KSUM_W-1:0] ksum[0:DBD_NCAR-1];
 
   genvar g;
   generate
     for (g = 0; g < DBD_NCAR; g = g + 1) begin : g_total
-      assign msum[g] = burst_msum[g*TRK_MSUM_W+:TRK_MSUM_W];
+      assign qsum[g] = burst_qsum[g*TRK_QSUM_W+:TRK_QSUM_W];
       assign psum[g] = burst_psum[g*TRK_PSUM_W+:TRK_PSUM_W];
       assign nsum[g] = burst_nsum[g*TRK_NSUM_W+:TRK_NSUM_W];
+      assign ksum[g] = burst_ksum[g*TRK_KSUM_W+:TRK_KSUM_W];
     end
   endgenerate
+
+  // PREAMBLE BLOCK POWER
+  // The chain runs freely on the header job's preamble fields, which hold from the job's first
+  // step, so its result has settled long before the job's last step.
+  reg [2:0] pre_lead;
+  integer b;
+
+  always @(*) begin
+    pre_lead = 3'd0;
+    for (b = 1; b < TRK_PRE_N_W; b = b + 1) begin
+      if (job_pre_count[b]) begin
+        pre_lead = b[2:0];
+      end
+    end
+  end
+
+  wire [TRK_PRE_N_W-1:0] pre_norm = job_pre_count << (3'd6 - pre_lead);
+  reg [5:0] recip_index;
+  reg [2:0] lead_q[1:4];
+  integer stage;
+  wire [TRK_RECIP_W-1:0] recip_value;
+  reg [TRK_RECIP_W-1:0] recip_q;
+
+  dbd_trk_recip_rom u_recip (
+      .index(recip_index),
+      .value(recip_value)
+  );
+
+  always @(posedge clk) begin
+    recip_index <= pre_norm[5:0];
+    recip_q <= recip_value;
+    lead_q[1] <= pre_lead;
+    for (stage = 2; stage <= 4; stage = stage + 1) begin
+      lead_q[stage] <= lead_q[stage-1];
+    end
+  end
+
+  wire signed [SQ_W-1:0] pre_square;
+  wire signed [POWER_PROD_W-1:0] pre_product;
+
+  dbd_mult #(
+      .A_W(TRK_MAG_W + 1),
+      .B_W(TRK_MAG_W + 1)
+  ) u_pre_square (
+      .clk(clk),
+      .a($signed({1'b0, job_pre_mag})),
+      .b($signed({1'b0, job_pre_mag})),
+      .product(pre_square)
+  );
+
+  dbd_mult #(
+      .A_W(SQ_W),
+      .B_W(TRK_RECIP_W + 1)
+  ) u_pre_power (
+      .clk(clk),
+      .a(pre_square),
+      .b($signed({1'b0, recip_q})),
+      .product(pre_product)
+  );
+
+  wire [POWER_PROD_W-1:0] pre_shifted = $unsigned(pre_product) >> (5'd17 + {2'd0, lead_q[4]});
+  reg  [  TRK_QSUM_W-1:0] pre_power;
+
+  always @(posedge clk) begin
+    pre_power <= pre_shifted[TRK_QSUM_W-1:0];
+  end
 
   // A job's request leaves five clocks after its last step, when the header sum is complete.
   // The header fields are kept from that last step, because a following HDR job loads its own
@@ -91,6 +168,7 @@ module dbd_trk_rd_req (
   reg finish_none[0:4];
   reg [DBD_MC_W-1:0] finish_mc;
   reg [TRK_MAG_W-1:0] finish_pre_mag;
+  reg [TRK_QSUM_W-1:0] finish_pre_power;
   reg [TRK_PRE_E_W-1:0] finish_pre_energy;
   reg [TRK_PRE_N_W-1:0] finish_pre_count;
 
@@ -116,6 +194,7 @@ module dbd_trk_rd_req (
     if (job_done && (job_type == TRK_UNIT_HDR)) begin
       finish_mc         <= job_mc;
       finish_pre_mag    <= job_pre_mag;
+      finish_pre_power  <= pre_power;
       finish_pre_energy <= job_pre_energy;
       finish_pre_count  <= job_pre_count;
     end
@@ -143,15 +222,19 @@ module dbd_trk_rd_req (
       est_in_x <= $signed(hdr_x_total);
       est_in_y <= $signed(hdr_y_total);
       est_in_msum <= {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, finish_pre_mag};
+      est_in_qsum <= finish_pre_power;
       est_in_psum <= {{(TRK_PSUM_W - TRK_PRE_E_W) {1'b0}}, finish_pre_energy} +
           {{(TRK_PSUM_W - HDR_E_W) {1'b0}}, hdr_e_total};
       est_in_nsum <= {{(TRK_NSUM_W - TRK_PRE_N_W) {1'b0}}, finish_pre_count} + NSUM_HDR;
+      est_in_ksum <= KSUM_HDR;
     end else begin
       est_in_x <= {TRK_C_W{1'b0}};
       est_in_y <= {TRK_C_W{1'b0}};
-      est_in_msum <= msum[finish_at];
+      est_in_msum <= {TRK_MSUM_W{1'b0}};
+      est_in_qsum <= qsum[finish_at];
       est_in_psum <= psum[finish_at];
       est_in_nsum <= nsum[finish_at];
+      est_in_ksum <= ksum[finish_at];
     end
   end
 

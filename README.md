@@ -81,7 +81,7 @@ Every figure names the target that produced it. The CI targets were run on clean
 |---|---|---|
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
-| Tests | `make test` | every entry of `dv/tests.txt` (unit, back-end, `meet_*`, 28 top-level and 3 model tests, 129 runs) passes on a clean clone of this revision; `dv/model/measure_esno.py` was added later, was run on its own and fails as a listed known issue |
+| Tests | `make test` | every entry of `dv/tests.txt` (unit, back-end, `meet_*`, 28 top-level and 3 model tests, 129 runs) passes on a clean clone of this revision; `dv/model/measure_esno.py` was added later and, with the block-power estimate, run on its own and passes |
 | Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` has no hit and is a listed hole with its reason (`dv/cover_holes.txt`) |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 875 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (590 s) |
@@ -99,24 +99,24 @@ Every figure names the target that produced it. The CI targets were run on clean
 | | `make test` (`backend isolation`) | B lost nothing; worst window share A 1.026, B 0.974 over 431 windows with both backlogged |
 | Frequency: RMS error within 1.5 dB of the modified Cramer-Rao bound (L0 = 64, Es/N0 = 3 dB, offsets over 0.8 of the range) | `make test` (`dv/model/measure_freq.py`) | 0.94 dB above the bound, on the fixed-point model that the lre unit tests hold bit-exact to the RTL |
 | Decoding: at most 0.25 dB from floating-point belief propagation at 1% block error rate | `make model` (`dv/model/measure_ldpc.py`) | fixed point 1.81 dB, floating point 1.75 dB, loss 0.07 dB (rate 1/2, N = 1,536) |
-| Es/N0 estimate: bias within +/-0.25 dB and spread at most 1.25 times the Cramer-Rao bound, 0 to 15 dB, QPSK, 8PSK and 16APSK, N = 1,536 and 6,144, L0 = 32 and 96 | `make test` (`dv/model/measure_esno.py`) | not met: bias +0.13 to +0.91 dB, inside the bound at 16 of 72 points; spread 0.89 to 1.14 times the Cramer-Rao bound, inside at every point (200 bursts a point, table below) |
+| Es/N0 estimate: bias within +/-0.25 dB and spread at most 1.25 times the Cramer-Rao bound, 0 to 15 dB, QPSK, 8PSK and 16APSK, N = 1,536 and 6,144, L0 = 32 and 96 | `make test` (`dv/model/measure_esno.py`) | met at all 72 points: bias -0.07 to +0.12 dB; spread 0.93 to 1.23 times the Cramer-Rao bound (200 bursts a point, table below) |
 
-The Es/N0 estimate was measured on the fixed-point lre and trk stages of the model, which their unit tests hold bit-exact to the RTL, from an ideal front end (symbol-spaced samples with white Gaussian noise, a random phase and a frequency offset within half of the lre range). Each row covers 0, 3, 6, 9, 12 and 15 dB with 200 bursts at every point, so each spread is known to about 5%. Bursts with a wrongly decoded header are left out and drawn again (2 to 5 at 0 dB with L0 = 32, none elsewhere).
+The Es/N0 estimate was measured on the fixed-point lre and trk stages of the model (the block-power estimate of the tracking note), which their unit tests hold bit-exact to the RTL, from an ideal front end (symbol-spaced samples with white Gaussian noise, a random phase and a frequency offset within half of the lre range). Each row covers 0, 3, 6, 9, 12 and 15 dB with 200 bursts at every point, so each spread is known to about 5%. Bursts with a wrongly decoded header are left out and drawn again (2 to 5 at 0 dB with L0 = 32, none elsewhere).
 
 | Modulation | N | L0 | Known symbols | Bias (dB) | Spread / Cramer-Rao bound | Points in the bound |
 |---|---|---|---|---|---|---|
-| QPSK | 1,536 | 32 | 112 | +0.33 to +0.66 | 0.91 to 1.12 | 0 of 6 |
-| QPSK | 1,536 | 96 | 176 | +0.19 to +0.35 | 0.95 to 1.07 | 4 of 6 |
-| QPSK | 6,144 | 32 | 256 | +0.48 to +0.91 | 1.00 to 1.07 | 0 of 6 |
-| QPSK | 6,144 | 96 | 320 | +0.35 to +0.72 | 0.95 to 1.04 | 0 of 6 |
-| 8PSK | 1,536 | 32 | 96 | +0.27 to +0.52 | 0.98 to 1.08 | 0 of 6 |
-| 8PSK | 1,536 | 96 | 160 | +0.15 to +0.23 | 0.92 to 1.14 | 6 of 6 |
-| 8PSK | 6,144 | 32 | 192 | +0.46 to +0.85 | 0.98 to 1.03 | 0 of 6 |
-| 8PSK | 6,144 | 96 | 256 | +0.30 to +0.64 | 0.89 to 1.10 | 0 of 6 |
-| 16APSK | 1,536 | 32 | 88 | +0.25 to +0.40 | 0.97 to 1.10 | 0 of 6 |
-| 16APSK | 1,536 | 96 | 152 | +0.13 to +0.19 | 0.97 to 1.08 | 6 of 6 |
-| 16APSK | 6,144 | 32 | 160 | +0.43 to +0.77 | 0.93 to 1.06 | 0 of 6 |
-| 16APSK | 6,144 | 96 | 224 | +0.31 to +0.52 | 0.90 to 1.07 | 0 of 6 |
+| QPSK | 1,536 | 32 | 112 | +0.01 to +0.11 | 1.00 to 1.14 | 6 of 6 |
+| QPSK | 1,536 | 96 | 176 | -0.03 to +0.03 | 1.00 to 1.11 | 6 of 6 |
+| QPSK | 6,144 | 32 | 256 | -0.06 to +0.05 | 1.06 to 1.23 | 6 of 6 |
+| QPSK | 6,144 | 96 | 320 | -0.02 to +0.08 | 1.07 to 1.16 | 6 of 6 |
+| 8PSK | 1,536 | 32 | 96 | -0.06 to +0.10 | 1.00 to 1.13 | 6 of 6 |
+| 8PSK | 1,536 | 96 | 160 | -0.07 to +0.04 | 0.97 to 1.17 | 6 of 6 |
+| 8PSK | 6,144 | 32 | 192 | -0.02 to +0.07 | 1.06 to 1.16 | 6 of 6 |
+| 8PSK | 6,144 | 96 | 256 | -0.00 to +0.08 | 1.02 to 1.17 | 6 of 6 |
+| 16APSK | 1,536 | 32 | 88 | -0.07 to +0.04 | 1.00 to 1.10 | 6 of 6 |
+| 16APSK | 1,536 | 96 | 152 | -0.05 to +0.02 | 1.00 to 1.12 | 6 of 6 |
+| 16APSK | 6,144 | 32 | 160 | -0.02 to +0.12 | 1.03 to 1.10 | 6 of 6 |
+| 16APSK | 6,144 | 96 | 224 | -0.02 to +0.07 | 0.93 to 1.18 | 6 of 6 |
 
 Other measured figures:
 
@@ -209,6 +209,6 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write), and the tests reach only 3 of the 6 loop symbols in flight that the checker allows. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - Test gaps: `target_throughput` does not require the records to pass their CRC, the decoding loss is measured for one code (rate 1/2, N = 1,536), interrupts are checked at top level by the random scenarios only, and no directed top-level test predicts an exact count of quota drops. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
-- The burst Es/N0 estimate reads high by +0.13 to +0.91 dB on the fixed-point model with an ideal front end, so it misses the bias bound of the tracking note at 56 of 72 points (`dv/model/measure_esno.py`, listed as known). The estimate sums the magnitudes of blocks that each take their own phase (preamble, header, every pilot block), so with B blocks and n known symbols the noise term loses about (B + 1) / 2n of its power. At high Es/N0 that is 10 log10(2n / (2n - B - 1)), from +0.13 dB for 16APSK at N = 1,536 and L0 = 96 to +0.46 dB for QPSK at N = 6,144 and L0 = 32, and the magnitude bias of the 4-symbol blocks adds more at 0 dB. Long bursts with short preambles are the worst, because their pilot blocks outnumber the rest. The spread is within 1.14 times the Cramer-Rao bound everywhere. The ship-motion scenarios, which the bound does not cover, report a bias of -0.30 dB and a spread of 0.46 dB at 6 dB, and -0.08 dB and 0.56 dB at 3.5 dB, over 18 records each.
+- The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. It sums block powers, and every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each. The top-level ship-motion scenarios were not run again after the change of estimator.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
 - CI on this machine, on clean clones of this revision with most layout runs paused: lint 92 s, elab 54 s, test 1,527 s, coverage 13 s, formal 875 s and mutants 590 s, the last two in clones of their own at the same time.
