@@ -275,3 +275,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - The copy gets an asynchronous reset, so it is a different cell and is never merged with the port flop. The repair step of ``make synth`` uses the buffering for unplaced designs (``repair_design -pre_placement``), which builds trees for such nets, so every unit was repaired and timed again. The layout flow buffers after placement and was not affected.
      - every ``unit sch`` and ``meet_sch`` seed; ``make synth`` (sch unit slack +1.47 ns)
+   * - DR-53
+     - The burst Es/N0 estimate read high by +0.13 to +0.91 dB against the accuracy bound of the tracking note (bias within +/-0.25 dB from 0 to 15 dB). It summed the coherent magnitudes of blocks that each take their own phase (preamble, header, every pilot block), so each block removed a degree of freedom from the noise term, and the magnitude of the short noisy pilot blocks added more at low Es/N0. The header estimate, which sets the LLR scale, had the same bias.
+     - serious
+     - Both estimates use the per-block powers: the sum Q of each block's squared coherent magnitude over its length, the energy T and the block count k give Es/N0 = (nQ - kT) / (n (T - Q)), which has no bias from the block phases. Block power over the preamble length uses a 64-entry reciprocal table. The pipeline stays 29 clocks.
+     - ``make test`` (``dv/model/measure_esno.py``, 72 points, fails before the fix); every ``unit trk`` seed bit-exact to the model; ``top one_carrier_qpsk`` and ``mixed_rates``
