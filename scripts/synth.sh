@@ -88,7 +88,22 @@ repair_and_time() {
 
 # Digest of the RTL a unit netlist is made from, so the block refuses a netlist older than its sources
 sources_digest() {
-  cat $(grep -v '^ *#' "rtl/$1.f") rtl/include/*.vh | md5sum | cut -d" " -f1
+  local files list=() seen=" " name
+  files=$(grep -v '^ *#' "rtl/$1.f")
+  list=($files)
+  # include files reached from the unit's sources, followed through nested includes
+  local pending=($files)
+  while [ ${#pending[@]} -gt 0 ]; do
+    local next=()
+    for name in $(grep -ho '^ *`include "[^"]*"' "${pending[@]}" | sed 's/.*"\(.*\)"/\1/' | sort -u); do
+      case $seen in *" $name "*) continue ;; esac
+      seen+="$name "
+      list+=("rtl/include/$name")
+      next+=("rtl/include/$name")
+    done
+    pending=("${next[@]}")
+  done
+  cat "${list[@]}" | md5sum | cut -d" " -f1
 }
 
 # UNITS
@@ -185,6 +200,6 @@ if [ $block = 1 ] && [ -s build/synth/top/failing.txt ]; then
   sed 's/^/top failing /' build/synth/top/failing.txt | tee -a "$summary"
 fi
 for unit in "${units[@]}"; do
-  echo "$unit $(tr '\n' ' ' <"build/synth/$unit/times.txt" 2>/dev/null)" >>build/synth/times.txt
+  echo "$unit $(tr '\n' ' ' 2>/dev/null <"build/synth/$unit/times.txt")" >>build/synth/times.txt
 done
 exit $status
