@@ -102,7 +102,8 @@ Slot times in the checker are computed from the strobe of the window's superfram
 Results
 -------
 
-The numbers below come from the ``make test`` and ``make coverage`` run on a clean clone of the revision before the last det and mf timing fixes (129 runs, 26 of them top-level scenarios). Two ``meet_det`` runs failed to build there and wrote no data, and the cover point ``cp_dr16_window_ahead_of_marker`` had no hit. It is now listed in ``dv/cover_holes.txt`` with its reason.
+The numbers below come from the ``make test`` and ``make coverage`` run on a clean clone of the revision before the last det and mf timing fixes (129 runs, 26 of them top-level scenarios). Two ``meet_det`` runs failed to build there and wrote no data, and the cover point ``cp_dr16_window_ahead_of_marker`` had no hit.
+The top-level scenario ``window_ahead_of_marker`` was added for it. It programs W = 16 on a 1 Msym/s carrier and starts the first slot of each superframe within W symbols of the boundary, so btp issues the window at the strobe, before the marker leaves mf. A coverage build of that scenario alone counts 3 hits, and the point is no longer listed as a hole. The table below predates it.
 ``dbd_top.v``, the unit tops without procedural code and ``dbd_lre_conj_mult.v`` carry no counter.
 
 .. list-table::
@@ -179,5 +180,5 @@ The numbers below come from the ``make test`` and ``make coverage`` run on a cle
      - 3707/3763
      - 98.5%
 
-23 of the 24 cover points are hit, and ``dv/cover_holes.txt`` lists the other with its reason.
+23 of the 24 cover points are hit in that run.
 The largest remaining line holes are in ldpc (94.5% of lines), det and dmp, and ``build/coverage/report.txt`` lists every missed line run and branch.

@@ -230,6 +230,7 @@ class Carrier:
     win: int = 8
     loop: int = 0x64
     amplitude: float = 1500.0
+    halfwidth: int = None    # search half-width W programmed instead of the smallest legal one
 
     @property
     def beta(self):

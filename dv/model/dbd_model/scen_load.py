@@ -125,6 +125,22 @@ def plan_order():
                     late_writes=[(0, 10, car_reg(2, CAR_CTRL), car_ctrl(carriers[2], 0))])
 
 
+def window_ahead_of_marker():
+    """A 1 Msym/s carrier programmed with W = 16, above the filter delay of about 11.5 symbols. Its first slot
+    of every superframe starts within W symbols of the boundary, so its due time is negative and btp issues
+    the window at the strobe, before the carrier's marker has left mf, and det holds it until the marker."""
+    from .scenario import Phase, Scenario, Transmit, Vno  # scenario imports this module
+    rng = gen.rng_for('window_ahead_of_marker/impairments')
+    car = gen.Carrier(index=0, rate=1e6, centre=5.3125e6, rolloff=1, uwsel=1, l0=64, win=16, loop=0xA5,
+                      amplitude=12000.0, halfwidth=16)
+    vno = Vno(1, ring_base=0x10000000, ring_stride=3, plan_base=0, plan_cap=4)
+    plans = [[gen.Slot(0, 1, start, 940, 0x08), gen.Slot(0, 1, 950, 940, 0x08)] for start in (0, 3, 1)]
+    sends = [[Transmit(impairment=_impairment(rng)) for _ in plan] for plan in plans]
+    phase = Phase(superframe_symbols=1900, plans=plans, sends=sends, swap_each=True)
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+    return Scenario('window_ahead_of_marker', [car], [vno], {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma)
+
+
 FULL_PLAN_SLOTS = 128           # per VNO, 8 VNOs fill the 1,024 active entries of the plan RAM
 FULL_PLAN_SPACING = 124         # symbols between empty slots, so no window arrives within 2,000 clocks of another leaving
 
@@ -173,4 +189,5 @@ SCENARIOS = {
     'slow_full_load': slow_full_load,
     'plan_order': plan_order,
     'full_plan': full_plan,
+    'window_ahead_of_marker': window_ahead_of_marker,
 }

@@ -172,6 +172,8 @@ def filter_delay_samples(car):
 
 def search_halfwidth(car, uncertainty=0.5):
     """W: the smallest that covers the spread of the filter delay and a burst timing error of uncertainty symbols."""
+    if car.halfwidth is not None:
+        return car.halfwidth
     spread = 0.5 + 3 * (1 << car.decim()) / car.clocks_per_symbol
     return int(np.ceil(spread / 2 + uncertainty))
 

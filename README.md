@@ -33,7 +33,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Features that work today
 
-- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (28 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
+- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (29 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
 - A plan of 1,024 active slots in one superframe (`full_plan`, a known issue below) and the 48-bit timestamp through its wrap (`timestamp_wrap`).
 - QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the two random top-level scenarios.
 - Drops counted once each: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
@@ -82,7 +82,7 @@ Every figure names the target that produced it. The CI targets were run on clean
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
 | Tests | `make test` | every entry of `dv/tests.txt` (unit, back-end, `meet_*`, 28 top-level and 3 model tests, 129 runs) passes on a clean clone of this revision |
-| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` has no hit and is a listed hole with its reason (`dv/cover_holes.txt`) |
+| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` had no hit there. The scenario `window_ahead_of_marker`, added since, hits it 3 times in its own coverage build (`COVERAGE=1 scripts/run_top.sh window_ahead_of_marker`), so it is no longer a listed hole |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 875 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (590 s) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
