@@ -30,8 +30,13 @@ OUTCOMES = {
     'plan_conflict_refused': ('plan_conflict', 0, 0),
     'header_error': ('header_error', 1, 1),
     'header_mismatch': ('header_mismatch', 1, 1),
+    'carrier_disabled_refused': ('carrier_disabled', 0, 0),
+    'carrier_disabled_window': ('carrier_disabled', 1, 0),
+    'carrier_disabled_detected': ('carrier_disabled', 1, 1),
     'reset': (None, 0, 0),
 }
+DISABLED_ENDS = {'carrier_disabled_refused', 'carrier_disabled_window', 'carrier_disabled_detected',
+                 'overrun_admitted'}
 HEADER_EVENTS = {records.EVT_DROP['header_error']: 'header_error',
                  records.EVT_DROP['header_mismatch']: 'header_mismatch'}
 
@@ -54,7 +59,25 @@ def phase_controls(sc, number, strobes):
     return sorted(controls, key=lambda item: item[0])
 
 
-def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_clock):
+def carrier_spans(sc, controls):
+    """Per carrier, the (disable, enable) clocks of the late CAR_CTRL writes."""
+    spans = {}
+    for car in sc.carriers:
+        off = None
+        for clock, kind, addr, data, _ in controls:
+            if kind != 'write' or addr != top.car_reg(car.index, top.CAR_CTRL):
+                continue
+            if not data & 1 and off is None:
+                off = clock
+            elif data & 1 and off is not None:
+                spans.setdefault(car.index, []).append((off, clock))
+                off = None
+        if off is not None:
+            spans.setdefault(car.index, []).append((off, None))
+    return spans
+
+
+def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_clock, spans=None):
     """det on every window in plan order per carrier, with outcomes that depend on queue timing left open."""
     carriers = {c.index: c for c in sc.carriers}
     per_carrier = {}
@@ -77,6 +100,20 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
             entries.append(entry)
             heard = w.strobe_clock + w.start * car.clocks_per_symbol + (car.l0 + 32) * car.clocks_per_symbol
             entry['heard'] = int(heard)
+            entry['issue'] = int(w.strobe_clock + max(w.due, 1) + 1)
+
+            # a window that reaches det while its carrier is disabled is refused there
+            meets = [(off, on) for off, on in (spans or {}).get(c, [])
+                     if off - top.TIMING_MARGIN < entry['issue'] and (on is None or entry['issue'] < on)]
+            if meets:
+                off, on = meets[0]
+                entry['disabled'] = True
+                entry['allowed'] += ['carrier_disabled_refused', 'carrier_disabled_window']
+                if entry['issue'] > off + top.TIMING_MARGIN and (on is None or entry['issue'] < on - top.TIMING_MARGIN):
+                    continue
+            if any(on is not None and entry['issue'] >= on - top.TIMING_MARGIN
+                   for off, on in (spans or {}).get(c, [])):
+                raise ValueError('carrier %d slot %d: a window after a carrier enable is not modelled' % (c, w.slot))
             # a slot that the reset cuts may still hold a short burst that ends before it
             last_sample = (w.strobe_clock + (w.start + w.len + win) * car.clocks_per_symbol
                            + top.pipeline_delay(car) + top.LEAD_MARGIN)
@@ -163,6 +200,33 @@ def admission_overruns(sc, detected, regions):
     return sure, possible, collect
 
 
+def meet_disable(entry, spans):
+    """Outcomes of a burst whose carrier is disabled while it is in flight.
+
+    Before its PRE run det drops the window or the detected burst as 'carrier disabled'. Once admitted, the
+    payload ends with END ABORT, which counts as an overrun. A burst that ends well before the disable keeps
+    the outcomes it has.
+    """
+    if 'disabled' in entry:
+        return
+    offs = [off for off, _ in spans if off > entry['issue'] - top.TIMING_MARGIN]
+    if not offs:
+        return
+    off = min(offs)
+    end = entry.get('finish', entry['heard'] + top.HEADER_LATENCY)
+    if off > end + top.TIMING_MARGIN:
+        return
+    entry['disabled'] = True
+    if off > end - top.TIMING_MARGIN:
+        entry['allowed'] += ['carrier_disabled_window', 'carrier_disabled_detected', 'overrun_admitted']
+        return
+    entry['allowed'] = [o for o in entry['allowed'] if o != 'record']
+    if off < entry['heard'] + top.TIMING_MARGIN:
+        entry['allowed'] += ['carrier_disabled_window', 'carrier_disabled_detected']
+    if off > entry['heard'] - top.TIMING_MARGIN and 'finish' in entry:
+        entry['allowed'].append('overrun_admitted')
+
+
 def control_allowances(entry, controls):
     """Outcomes that the late accesses of the phase make possible for one admitted burst."""
     vno, heard = entry['vno'], entry['heard']
@@ -229,7 +293,9 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
         back.controls = controls
         front = top.front_end(sc, adc_i, adc_q, first_valid, end_valid, strobes, back.stages)
         strobe_times = {n: clock + top.FIRST_TIMESTAMP for n, clock in enumerate(strobes)}
-        entries, detected = detect_windows(sc, front, back, plan_model.windows, strobe_times, uw_table, end_valid)
+        spans = carrier_spans(sc, controls)
+        entries, detected = detect_windows(sc, front, back, plan_model.windows, strobe_times, uw_table, end_valid,
+                                           spans)
         sure, possible, collect = admission_overruns(sc, detected, top.carrier_regions(sc))
         for key, (c, w, burst, store, clock_of, entry) in enumerate(detected):
             before = dict(back.stats)
@@ -267,11 +333,20 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
                 entry['beats'] = ['%016x' % word for word in records.beats(rec)]
                 entry['allowed'] += control_allowances(entry, controls)
         for entry in entries:
+            meet_disable(entry, spans.get(entry['car'], []))
             entry['phase'] = number
             entry.pop('cut', None)
             if number + 1 < len(layouts) and 'reset' not in entry['allowed']:
                 entry['allowed'].append('reset')
             entry['allowed'] = sorted(set(entry['allowed']))
+        if number == len(layouts) - 1:
+            # overruns after admission are counted in the run, because their timing is the design's
+            planned = sum(1 for entry in entries if entry.get('disabled'))
+            print('%s model: %d bursts meet a carrier disable, %d surely and %d possibly overrun after admission' % (
+                sc.name, planned, len(sure), len(possible)))
+            from .random_traffic import MIN_EVENTS
+            if planned < MIN_EVENTS:
+                raise ValueError('%s: %d bursts meet a carrier disable, fewer than %d' % (sc.name, planned, MIN_EVENTS))
         everything += entries
         phases.append({'first_valid': first_valid, 'end_valid': end_valid, 'strobes': strobes,
                        'controls': [list(item[:4]) for item in controls]})
@@ -281,8 +356,10 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
     for v in sc.vnos:
         used = {e['code'] for e in everything if e['vno'] == v.index and 'code' in e}
         costs[v.index] = max([ldpc.cap_cost(code_table[code], v.icap) for code in used] + [0])
+    from .random_traffic import MIN_EVENTS
     setup = {
         'name': sc.name,
+        'minimum_events': MIN_EVENTS,
         'vnos': [{'index': v.index, 'quota': v.quota, 'quantum': v.quantum, 'icap': v.icap, 'cost': costs[v.index],
                   'ring_base': v.ring_base, 'ring_log2': v.ring_log2, 'ring_stride': v.ring_stride}
                  for v in sc.vnos],
@@ -591,7 +668,8 @@ class Checker:
         last = len(self.starts) - 1
         choices = {}
         pre_admission = ('overrun_detected', 'overrun_window', 'no_detect', 'plan_conflict', 'plan_conflict_refused',
-                         'header_error', 'header_mismatch', 'reset')
+                         'header_error', 'header_mismatch', 'carrier_disabled_refused', 'carrier_disabled_window',
+                         'carrier_disabled_detected', 'reset')
         for entry in self.bursts:
             index = entry['index']
             name = 'VNO %d carrier %d slot %d superframe %d' % (entry['vno'], entry['car'], entry['slot'],
@@ -815,6 +893,36 @@ class Checker:
                 self.fail('%d bursts started while AXI_STOP was set, from line %d' % (
                     len(started), self.run.line(started[0])))
 
+    # CARRIER DISABLES AND OVERRUNS AFTER ADMISSION
+
+    def check_events(self):
+        """Bursts ended by a carrier disable, and admitted bursts ended by an overrun, in the last phase."""
+        last = len(self.starts) - 1
+        disabled = aborted = overrun = 0
+        for entry in self.bursts:
+            options = self.choices.get(entry['index'])
+            if entry['phase'] != last or not options:
+                continue
+            end = self.dend.get(entry['index'])
+            if entry.get('disabled'):
+                if set(options) <= DISABLED_ENDS:
+                    disabled += 1
+                    aborted += int(end is not None and end[1] == 1)
+            elif end is not None and end[1] == 1:
+                overrun += 1
+        self.notes.append('%d bursts ended by a carrier disable (%d of them with END ABORT), %d overruns after '
+                          'admission' % (disabled, aborted, overrun))
+        self.event_counts = (disabled, aborted, overrun)
+        least = self.setup.get('minimum_events', 0)
+        if disabled < least:
+            self.fail('%d bursts ended by a carrier disable, the scenario needs %d' % (disabled, least))
+        if disabled - aborted < 1 and least:
+            self.fail('no burst dropped by a carrier disable before its PRE run')
+        if aborted < 1 and least:
+            self.fail('no burst ended with END ABORT by a carrier disable in its payload')
+        if overrun < least:
+            self.fail('%d overruns after admission, the scenario needs %d' % (overrun, least))
+
     # QUOTAS
 
     def read_polls(self):
@@ -990,6 +1098,7 @@ def main():
     for index, options in checker.choices.items():
         outcomes[options[0] if len(options) == 1 else 'open'] = outcomes.get(
             options[0] if len(options) == 1 else 'open', 0) + 1
+    checker.check_events()
     per_vno = [sum(1 for r in checker.good if r['vno'] == v) for v in range(8)]
     checker.notes.append('records per VNO %s' % ' '.join(str(count) for count in per_vno))
     codes_seen = sorted({(r['meta'].mod, r['meta'].code) for r in checker.good})

@@ -14,6 +14,10 @@ DISABLE_MARGIN = 400        # clocks between a VNO enable write and any window i
 STROBE_MARGIN = 2500        # clocks between a VNO enable write and a strobe
 MODCOD_MARGIN = 9000        # clocks between a MODCOD write and a header that uses the entry
 CONSUME_MARK = 1 << 31      # RING_CONS data that the script turns into a read of RING_PROD written back
+CROWD_LEAD = (40, 300)      # clocks by which a crowding header ends ahead of the crowded one
+CROWD_WAIT = 2.5            # superframes a slow carrier may stay idle to join a crowd
+ENABLE_AFTER = (0.3, 0.8)   # superframes from a carrier disable to its enable
+MIN_EVENTS = 3              # carrier disables and overruns after admission that a run must show
 REFERENCE_LEVEL = 3500.0    # amplitude of the fastest carrier at 20 dB
 LOWEST_LEVEL = 1200.0
 
@@ -62,6 +66,11 @@ class Traffic:
     toggle_vno: int             # disabled and enabled again
     small_region: int           # carrier with a region below the rule
     region_margin: int          # its words above the floor of one window span
+    disabled: tuple = ()        # slow carriers disabled with a burst in flight, in this order
+    disable_from: int = 9       # superframe of the second phase from which the first disable is placed
+    disable_step: int = 3       # superframes between the disables
+    crowds: tuple = (3, 5, 7, 9, 11, 13, 15, 17)   # superframes of the second phase with a crowded header
+    seed: str = None            # name of the random draws, the scenario name unless given
     axi_ready: int = 70
 
 
@@ -89,7 +98,7 @@ class Builder:
         from . import scenario
         self.top = scenario
         self.traffic = traffic
-        self.rng = gen.rng_for(traffic.name + '/plan')
+        self.rng = gen.rng_for((traffic.seed or traffic.name) + '/plan')
         self.carriers, self.sigma = make_carriers(traffic)
         self.symbol_clocks = max(c.clocks_per_symbol for c in self.carriers)
         self.period = traffic.superframe_symbols * self.symbol_clocks
@@ -103,10 +112,15 @@ class Builder:
     def periodic(self, car):
         return self.period / car.clocks_per_symbol >= PERIODIC_ROOM
 
-    def plans(self, superframes):
-        """Slots of every superframe of one phase: fast carriers repeat a layout, slow ones run on."""
+    def plans(self, superframes, crowds=()):
+        """Slots of every superframe of one phase: fast carriers repeat a layout, slow ones run on.
+
+        In each superframe of `crowds` the slow carriers wait, when they can, for a slot whose header ends
+        shortly before one of the small-region carrier, so that header waits behind their estimates.
+        """
         rng = self.rng
         plans = [[] for _ in range(superframes)]
+        layouts = {}
         owner = int(rng.integers(0, len(FIXED_VNOS)))
         for rank, car in enumerate([c for c in self.carriers if self.periodic(c)]):
             room_total = int(self.period / car.clocks_per_symbol)
@@ -129,11 +143,34 @@ class Builder:
                 start += length + GUARD_SYMBOLS
             for number in range(superframes):
                 plans[number] += layout
+            layouts[car.index] = layout
+
+        # headers to crowd, on the slot of the small-region carrier that the fixed layouts already crowd most
+        small = [slot for slot in layouts.get(self.traffic.small_region, []) if slot.vno != self.traffic.quota_vno]
+
+        def crowding(slot):
+            heard = self.header_clock(0, slot)
+            load = 0
+            for other in [s for layout in layouts.values() for s in layout]:
+                lead = heard - self.header_clock(0, other)
+                if 0 < lead < 600:
+                    load += self.carriers[other.carrier].l0 + self.top.estimate_clocks(self.carriers[other.carrier].l0)
+            return load
+        targets = []
+        if small:
+            chosen = max(small, key=crowding)
+            targets = [self.header_clock(number, chosen) for number in crowds if number < superframes]
         owner = int(rng.integers(0, len(SWAPPING_VNOS)))
         for car in [c for c in self.carriers if not self.periodic(c)]:
             usable = [4, 6] if car.rate < 1e6 else [0, 2, 4, 6]
             clock = 8 * car.clocks_per_symbol
+            lead = self.top.pipeline_delay(car) + (self.top.search_halfwidth(car) + car.l0 + 32) * car.clocks_per_symbol
             while True:
+                for target in targets:
+                    begin = target - float(rng.uniform(*CROWD_LEAD)) - lead
+                    if clock <= begin <= clock + CROWD_WAIT * self.period:
+                        clock = begin
+                        break
                 number = int(clock // self.period)
                 start = int(round((clock - number * self.period) / car.clocks_per_symbol))
                 if self.due(car, start) > self.period - ISSUE_MARGIN:
@@ -209,10 +246,55 @@ class Builder:
     def symbols(self, clock):
         return clock / self.symbol_clocks
 
-    def events(self, plans, sends):
+    def disables(self, plans):
+        """Slots of the slow carriers whose bursts meet a carrier disable, one per carrier.
+
+        The carrier carries no slot after the burst, because the epoch after the enable starts at a clock that
+        the APB timing of the testbench decides and the model does not know.
+        """
+        hit = []
+        for rank, c in enumerate(self.traffic.disabled):
+            first = self.traffic.disable_from + self.traffic.disable_step * rank
+            slots = [(number, slot) for number in range(self.traffic.disable_from - 4, len(plans))
+                     for slot in plans[number] if slot.carrier == c]
+            chosen = next((item for item in slots if item[0] >= first), slots[-1] if slots else None)
+            if chosen is None:
+                raise ValueError('carrier %d has no slot from superframe %d for a disable' % (c, first))
+            number, slot = chosen
+            hit.append((number, slot))
+            for later in range(number, len(plans)):
+                plans[later] = [other for other in plans[later]
+                                if other.carrier != c or (later == number and other.start <= slot.start)]
+        return hit
+
+    def disable_writes(self, hit, sends_of):
+        """Disable and enable writes for the bursts of `hit`.
+
+        Every disable but the last falls in the payload, so the burst ends with END ABORT. The last falls
+        before the header ends, so det drops the window or the detected burst before its PRE run.
+        """
+        top, rng = self.top, self.rng
+        writes = []
+        for rank, (number, slot) in enumerate(hit):
+            car = self.carriers[slot.carrier]
+            header = self.header_clock(number, slot)
+            if rank == len(hit) - 1:
+                off = header - float(rng.uniform(0.2, 0.6)) * (car.l0 + 4) * car.clocks_per_symbol
+            else:
+                word = START_MODCODS[sends_of(number, slot).modcod_index]
+                payload = (burst_length(word, car.l0) - car.l0 - 32) * car.clocks_per_symbol
+                off = header + 12000 + float(rng.uniform(0.1, 0.6)) * (payload - 24000)
+            on = off + float(rng.uniform(*ENABLE_AFTER)) * self.period
+            writes += [(off, top.car_reg(car.index, top.CAR_CTRL), top.car_ctrl(car, 0)),
+                       (on, top.car_reg(car.index, top.CAR_CTRL), top.car_ctrl(car, 1))]
+        return writes
+
+    def events(self, plans, sends, disables):
         """Late accesses, held responses and bus errors of the second phase, close together by design."""
         top, traffic, period, rng = self.top, self.traffic, self.period, self.rng
         writes, stalls, errors = [], [], []
+        for clock, addr, data in disables:
+            writes.append((1, self.symbols(clock), addr, data))
 
         def write(clock, addr, data):
             writes.append((1, self.symbols(clock), addr, data))
@@ -278,13 +360,25 @@ class Builder:
                                 plan_base=128 * v, plan_cap=48))
         phases = []
         second_sends = None
-        for superframes in (FIRST_SUPERFRAMES, SUPERFRAMES):
-            plans = self.plans(superframes)
+        hit = []
+        for superframes, crowds in ((FIRST_SUPERFRAMES, ()), (SUPERFRAMES, traffic.crowds)):
+            plans = self.plans(superframes, crowds)
+            if crowds:
+                hit = self.disables(plans)
             sends = [[self.transmit(slot) for slot in plan] for plan in plans]
             phases.append(top.Phase(superframe_symbols=traffic.superframe_symbols, plans=plans, sends=sends,
                                     swap_each=True, swap_vnos=list(SWAPPING_VNOS)))
             second_sends = sends
-        writes, stalls, errors = self.events(phases[1].plans, second_sends)
+
+        # the bursts that meet a disable go on air whole and clean
+        for number, slot in hit:
+            index = phases[1].plans[number].index(slot)
+            old = second_sends[number][index]
+            entries = self.fits([e for e in range(7) if slot.mcmask >> e & 1], self.carriers[slot.carrier], slot.length)
+            modcod = old.modcod_index if old.modcod_index in entries else entries[0]
+            second_sends[number][index] = top.Transmit(modcod_index=modcod, impairment=old.impairment)
+        disables = self.disable_writes(hit, lambda n, slot: second_sends[n][phases[1].plans[n].index(slot)])
+        writes, stalls, errors = self.events(phases[1].plans, second_sends, disables)
 
         # nothing goes on air in the first phase after the reset
         reset = RESET_AT * self.period
@@ -304,26 +398,41 @@ class Builder:
                             noise_sigma=self.sigma, reset_after=self.symbols(RESET_AT * self.period),
                             axi_ready=traffic.axi_ready, stalls=stalls,
                             late_writes=sorted(writes, key=lambda item: item[1]), bus_errors=errors,
-                            region_words=regions, checking=True)
+                            region_words=regions, checking=True, stimulus=traffic.seed)
+
+
+NORTH_SEA = dict(rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25], l0s=[64, 32, 96, 64, 48, 96, 32, 64],
+                 esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=120, quota_vno=2, stall_vno=3,
+                 error_vno=1, toggle_vno=4, small_region=1, region_margin=2, disabled=(7, 6, 5))
+MONSOON = dict(rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25], l0s=[32, 64, 96, 48, 64, 32, 96, 64],
+               esnos=[20, 16, 20, 20, 18, 20, 20, 16], superframe_symbols=100, quota_vno=0, stall_vno=4,
+               error_vno=2, toggle_vno=1, small_region=0, region_margin=54, disabled=(6, 4, 3), axi_ready=50)
+CROWDED = dict(crowds=tuple(range(2, 19)), disable_from=12, disable_step=2)
 
 
 def random_north_sea():
     """Eight carriers up to 8 Msym/s, with superframes long enough for QPSK N = 6144 on the fastest."""
-    return Builder(Traffic('random_north_sea', rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25],
-                           l0s=[64, 32, 96, 64, 48, 96, 32, 64], esnos=[20, 18, 20, 16, 20, 18, 20, 20],
-                           superframe_symbols=120, quota_vno=2, stall_vno=3, error_vno=1, toggle_vno=4,
-                           small_region=1, region_margin=3)).scenario()
+    return Builder(Traffic('random_north_sea', **NORTH_SEA)).scenario()
 
 
 def random_monsoon():
     """One 16 Msym/s carrier beside seven slow ones, with a slower AXI port."""
-    return Builder(Traffic('random_monsoon', rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25],
-                           l0s=[32, 64, 96, 48, 64, 32, 96, 64], esnos=[20, 16, 20, 20, 18, 20, 20, 16],
-                           superframe_symbols=100, quota_vno=0, stall_vno=4, error_vno=2, toggle_vno=1,
-                           small_region=1, region_margin=2, axi_ready=50)).scenario()
+    return Builder(Traffic('random_monsoon', **MONSOON)).scenario()
+
+
+def random_gale():
+    """random_north_sea with a crowded header in every superframe and the disables later."""
+    return Builder(Traffic('random_gale', seed='random_north_sea', **NORTH_SEA, **CROWDED)).scenario()
+
+
+def random_squall():
+    """random_monsoon with a crowded header in every superframe and the disables later."""
+    return Builder(Traffic('random_squall', seed='random_monsoon', **MONSOON, **CROWDED)).scenario()
 
 
 SCENARIOS = {
     'random_north_sea': random_north_sea,
     'random_monsoon': random_monsoon,
+    'random_gale': random_gale,
+    'random_squall': random_squall,
 }
