@@ -285,6 +285,7 @@ class BackEnd(top.BackEnd):
 
 def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, uw_table):
     """Receiver of every phase, with the outcomes allowed for each burst, written to check.json."""
+    from .random_traffic import MIN_EVENTS
     everything = []
     phases = []
     for number, (phase, plan_model, first_valid, strobes, end_valid) in enumerate(layouts):
@@ -344,7 +345,6 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
             planned = sum(1 for entry in entries if entry.get('disabled'))
             print('%s model: %d bursts meet a carrier disable, %d surely and %d possibly overrun after admission' % (
                 sc.name, planned, len(sure), len(possible)))
-            from .random_traffic import MIN_EVENTS
             if planned < MIN_EVENTS:
                 raise ValueError('%s: %d bursts meet a carrier disable, fewer than %d' % (sc.name, planned, MIN_EVENTS))
         everything += entries
@@ -356,7 +356,6 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
     for v in sc.vnos:
         used = {e['code'] for e in everything if e['vno'] == v.index and 'code' in e}
         costs[v.index] = max([ldpc.cap_cost(code_table[code], v.icap) for code in used] + [0])
-    from .random_traffic import MIN_EVENTS
     setup = {
         'name': sc.name,
         'minimum_events': MIN_EVENTS,
@@ -912,7 +911,6 @@ class Checker:
                 overrun += 1
         self.notes.append('%d bursts ended by a carrier disable (%d of them with END ABORT), %d overruns after '
                           'admission' % (disabled, aborted, overrun))
-        self.event_counts = (disabled, aborted, overrun)
         least = self.setup.get('minimum_events', 0)
         if disabled < least:
             self.fail('%d bursts ended by a carrier disable, the scenario needs %d' % (disabled, least))

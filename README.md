@@ -33,7 +33,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Features that work today
 
-- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (29 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
+- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (31 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
 - A plan of 1,024 active slots in one superframe (`full_plan`, a known issue below) and the 48-bit timestamp through its wrap (`timestamp_wrap`).
 - QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the two random top-level scenarios.
 - Drops counted once each: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
@@ -106,7 +106,7 @@ Other measured figures:
 |---|---|---|
 | AXI W beats per clock inside bursts, every channel ready | `make test` (`unit out line_rate`) | 1.00 (0.60 before the read-ahead); 0.63 over a run of records |
 | lre estimate at L0 = 96, and replay wait under a full symbol stream | `make test` (`unit lre full_stream`) | 580 clocks (budget 600); replay wait at most 193 clocks, queue peak 193 of 256 |
-| Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset | `make test` (`top random_north_sea`, `top random_monsoon`) | 148 of 201 and 147 of 199 bursts give bit-exact records, every other burst ends in an allowed drop; longest decoder wait 756 and 326 clocks |
+| Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers | `COVERAGE=0 scripts/run_top.sh random_north_sea` and `random_monsoon` | 190 and 185 bursts, 144 and 130 bit-exact records, every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), 3 and 4 bursts overrun after admission. Longest decoder wait 747 and 60 clocks |
 
 Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. btp, dmp, ldpc and out were synthesized on this revision (ldpc after DR-48). ddc, hdr and sch have not changed since the earlier run. det (DR-46 and its module split), mf, lre and trk (module splits that add no register) were not synthesized again, and their rows and the block column are from the earlier run. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative there.
 
@@ -187,7 +187,8 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
 - At 0.95 of the estimator range the frequency estimate wraps to the other end of the range in 29 of 6,000 trials (0.5%) at Es/N0 = 3 dB, which dominates the RMS error there (17.5 dB above the bound; 2.7 dB without the wrapped bursts). This is a property of the estimator, not of its widths.
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
-- The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. They produce almost no overrun after admission, and carrier disable is not among their events.
+- The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. Each disables three slow carriers with a burst in flight, two in the payload (END ABORT, counted as overrun) and one before the PRE run ('carrier disabled'), and enables them again. After its enable such a carrier carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. Preambles of the slow carriers are placed to end just ahead of headers of the carrier with the small region, so those bursts wait for the estimator and overrun after admission. The model gives these overruns as possible, not sure, and the check fails a run with fewer than 3 of them or fewer than 3 bursts ended by a disable.
+- `random_gale` and `random_squall` fail and are marked known in `dv/tests.txt`. They are `random_north_sea` and `random_monsoon` with a crowded header in every superframe and the carrier disables two superframes apart from superframe 12. In `random_squall` the bound assertion `a_fill_settles` of det fails at clock 860,825, two clocks after the CAR_CTRL write that disables carrier 4 during the payload of its burst. The det note gives END ABORT for that burst and no other effect. In `random_gale` the release assertion `a_good_written` of out fails at clock 563,258. VNO 3 had its responses held for 76,800 clocks, with one 16-beat burst to ring entry 5 (0x10300dc0) issued at clock 542,336. After the stall it issued five more bursts to the same entry, from 0x10300dc0 up to the 4 KB boundary, and the assertion fires one clock after the last of their responses. Neither cause has been found, and both runs stop at the assertion, so the check after simulation does not run.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write), and the tests reach only 3 of the 6 loop symbols in flight that the checker allows. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - Test gaps: `target_throughput` does not require the records to pass their CRC, the decoding loss is measured for one code (rate 1/2, N = 1,536), interrupts are checked at top level by the random scenarios only, and no directed top-level test predicts an exact count of quota drops. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
