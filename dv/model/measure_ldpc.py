@@ -1,117 +1,168 @@
 #!/usr/bin/env python3
 import argparse
-import math
+import hashlib
+import json
+import multiprocessing
 import os
 import sys
 import time
+import traceback
 
-import numpy as np
+for variable in ('OMP_NUM_THREADS', 'OPENBLAS_NUM_THREADS', 'MKL_NUM_THREADS'):
+    os.environ.setdefault(variable, '1')
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
 
-from dbd_model import bp, codes, crc, dmp, encoder, gen, ldpc  # noqa: E402
+import ldpc_loss  # noqa: E402
+from dbd_model import codes  # noqa: E402
 
-CODE_NAME = 'n1536_r1_2'
-MC_QPSK = dmp.MOD_QPSK | (1 << 16)
-TARGET_BLER = 0.01
 LIMIT_DB = 0.25
-BATCH = 500
-POOL = 256
+BUILD = os.path.join(HERE, '..', '..', 'build', 'model')
+SOURCES = ['ldpc_loss.py'] + ['dbd_model/%s.py' % name
+                              for name in ('bp', 'codes', 'crc', 'dmp', 'encoder', 'gen', 'ldpc')]
 
 
-def codeword_pool(rng, code):
-    info = rng.integers(0, 2, (POOL, code.K)).astype(np.uint8)
-    for row in info:
-        row[-16:] = crc.crc_bits(crc.crc16(row[:-16]))
-    return info, np.array([encoder.encode(code, row) for row in info])
+# RESULT CACHE
+
+def result_key(code, decoder, seed, cap):
+    """Hash of everything a crossing depends on, so --reuse never takes a stale result."""
+    digest = hashlib.sha256()
+    digest.update(json.dumps(dict(ldpc_loss.SETTINGS, code=code.name, layers=code.layers, kcols=code.kcols,
+                                  decoder=decoder, seed=seed, cap=cap), sort_keys=True).encode())
+    for name in SOURCES:
+        with open(os.path.join(HERE, name), 'rb') as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
 
 
-def channel(rng, codewords, esno_db):
-    """Quantized LLRs as the demapper forms them, and the exact float LLRs of the same symbols."""
-    esno = 10 ** (esno_db / 10)
-    sigma = math.sqrt(0.5 / esno)
-    scale = dmp.ideal_scale(esno_db)
-    fixed = np.zeros(codewords.shape, dtype=np.int64)
-    exact = np.zeros(codewords.shape)
-    for row, codeword in enumerate(codewords):
-        x = dmp.symbol_points(MC_QPSK, codeword)
-        y = x + sigma * (rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape))
-        i = np.clip(np.floor(y.real * dmp.UNIT + 0.5), -32768, 32767).astype(np.int64)
-        q = np.clip(np.floor(y.imag * dmp.UNIT + 0.5), -32768, 32767).astype(np.int64)
-        fixed[row] = dmp.burst_llr(i, q, MC_QPSK, scale)
-        # QPSK bit b0 rides on Q and b1 on I, each an independent BPSK of amplitude 1/sqrt(2)
-        gain = 2 * math.sqrt(2) * esno
-        exact[row] = np.concatenate([gain * y.imag, gain * y.real])
-    return fixed, exact
+def cache_path(code_name, decoder):
+    return os.path.join(BUILD, 'ldpc_loss', '%s_%s.json' % (code_name, decoder))
 
 
-def point(rng, code, pool, esno_db, cap, min_errors, max_blocks):
-    info, codewords = pool
-    errors = {'fixed': 0, 'float': 0}
-    blocks = 0
-    while blocks < max_blocks and min(errors.values()) < min_errors:
-        pick = rng.integers(0, POOL, BATCH)
-        fixed, exact = channel(rng, codewords[pick], esno_db)
-        _, _, _, decoded = ldpc.decode_batch(code, fixed, cap)
-        errors['fixed'] += int(np.count_nonzero((decoded != info[pick]).any(axis=1)))
-        hard, _, _ = bp.decode(code, exact, cap)
-        errors['float'] += int(np.count_nonzero((hard[:, :code.K] != info[pick]).any(axis=1)))
-        blocks += BATCH
-    return {name: count / blocks for name, count in errors.items()}, blocks, errors
+def cached(code, decoder, seed, cap):
+    try:
+        with open(cache_path(code.name, decoder)) as handle:
+            result = json.load(handle)
+    except (OSError, ValueError):
+        return None
+    return result if result.get('key') == result_key(code, decoder, seed, cap) else None
 
 
-def crossing(esno_list, bler_list):
-    for index in range(1, len(esno_list)):
-        high, low = bler_list[index - 1], bler_list[index]
-        if high >= TARGET_BLER > low:
-            low = max(low, 0.1 / BATCH)
-            fraction = (math.log10(high) - math.log10(TARGET_BLER)) / (math.log10(high) - math.log10(low))
-            return esno_list[index - 1] + fraction * (esno_list[index] - esno_list[index - 1])
-    return None
+# WORKER
+
+def measure(task):
+    code_name, decoder, seed, cap = task
+    code = codes.by_name(codes.load(), code_name)
+
+    def report(line):
+        print(line, flush=True)
+
+    try:
+        result = ldpc_loss.Search(code, decoder, seed, cap, report).crossing()
+    except ldpc_loss.SearchError as error:
+        result = dict(code=code_name, decoder=decoder, error=str(error))
+    except Exception:
+        result = dict(code=code_name, decoder=decoder, error=traceback.format_exc())
+    result['key'] = result_key(code, decoder, seed, cap)
+    os.makedirs(os.path.dirname(cache_path(code_name, decoder)), exist_ok=True)
+    with open(cache_path(code_name, decoder), 'w') as handle:
+        json.dump(result, handle, indent=1)
+    return result
+
+
+# TABLE
+
+def counts_text(result):
+    return ', '.join('%s/%s at %.2f' % (format(frames, ','), format(errors, ','), esno)
+                     for esno, frames, errors in result['bracket'])
+
+
+def table(code_list, results):
+    lines = ['| Code | Es/N0 fixed (dB) | Es/N0 float (dB) | Loss (dB) | Fixed point, frames/errors at Es/N0 (dB) '
+             '| Float BP, frames/errors at Es/N0 (dB) |',
+             '|---|---|---|---|---|---|']
+    failures = []
+    for code in code_list:
+        fixed, floating = results[code.name, 'fixed'], results[code.name, 'float']
+        missing = [result['error'] for result in (fixed, floating) if 'error' in result]
+        if missing:
+            failures.extend(missing)
+            cells = [fixed.get('esno_db'), floating.get('esno_db')]
+            lines.append('| %s | %s | %s | not measured | %s | %s |' % (
+                code.name, *('%.2f' % value if value is not None else 'no crossing' for value in cells),
+                counts_text(fixed) if 'bracket' in fixed else '', counts_text(floating) if 'bracket' in floating else ''))
+            continue
+        loss = fixed['esno_db'] - floating['esno_db']
+        if loss > LIMIT_DB:
+            failures.append('%s loses %.2f dB, more than %.2f dB' % (code.name, loss, LIMIT_DB))
+        lines.append('| %s | %.2f | %.2f | %.2f | %s | %s |' % (
+            code.name, fixed['esno_db'], floating['esno_db'], loss, counts_text(fixed), counts_text(floating)))
+    return lines, failures
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument('--quick', action='store_true')
     parser.add_argument('--cap', type=int, default=20)
-    parser.add_argument('--seed', default='ldpc_target')
-    parser.add_argument('--start', type=float, default=1.0)
-    parser.add_argument('--step', type=float, default=0.2)
+    parser.add_argument('--seed', default='ldpc_loss')
+    parser.add_argument('--workers', type=int, default=2)
+    parser.add_argument('--codes', nargs='+', help='code names, default every code of the code file')
+    parser.add_argument('--reuse', action='store_true',
+                        help='take crossings from build/model/ldpc_loss whose inputs have not changed')
+    parser.add_argument('--table', default=os.path.join(BUILD, 'ldpc_loss.md'))
     args = parser.parse_args()
-    min_errors, max_blocks = (40, 3000) if args.quick else (100, 30000)
 
-    start = time.time()
-    rng = gen.rng_for(args.seed)
-    code = codes.by_name(codes.load(), CODE_NAME)
-    pool = codeword_pool(rng, code)
-    esno_list = []
-    results = {'fixed': [], 'float': []}
-    esno_db = args.start
-    print('%s, QPSK, AWGN, cap %d, layered offset min-sum (6-bit LLR) against layered float BP'
-          % (CODE_NAME, args.cap))
-    while esno_db < 4.0:
-        bler, blocks, errors = point(rng, code, pool, esno_db, args.cap, min_errors, max_blocks)
-        esno_list.append(esno_db)
-        for name in results:
-            results[name].append(bler[name])
-        print('Es/N0 %5.2f dB  blocks %6d  BLER fixed %.4f (%d)  float %.4f (%d)'
-              % (esno_db, blocks, bler['fixed'], errors['fixed'], bler['float'], errors['float']))
-        sys.stdout.flush()
-        if max(bler.values()) < TARGET_BLER / 3:
-            break
-        esno_db = round(esno_db + args.step, 3)
+    started = time.time()
+    code_list = sorted(codes.load().values(), key=lambda code: code.index)
+    if args.codes:
+        unknown = set(args.codes) - {code.name for code in code_list}
+        if unknown:
+            print('FAIL: unknown code %s' % ', '.join(sorted(unknown)))
+            return 1
+        code_list = [code for code in code_list if code.name in args.codes]
+    print('QPSK, AWGN, cap %d, layered offset min-sum (6-bit LLR) against layered float BP, %d codes, %d workers'
+          % (args.cap, len(code_list), args.workers), flush=True)
 
-    at_fixed = crossing(esno_list, results['fixed'])
-    at_float = crossing(esno_list, results['float'])
-    if at_fixed is None or at_float is None:
-        print('FAIL: the sweep did not cross %.0f%% BLER for both decoders' % (100 * TARGET_BLER))
-        return 1
-    loss = at_fixed - at_float
-    verdict = 'PASS' if loss <= LIMIT_DB else 'FAIL'
-    print('Es/N0 at 1%% BLER: fixed %.2f dB, float %.2f dB, loss %.2f dB (limit %.2f)'
-          % (at_fixed, at_float, loss, LIMIT_DB))
-    print('%s: decoding target in %.0f s' % (verdict, time.time() - start))
-    return 0 if verdict == 'PASS' else 1
+    # cached crossings, then the rest, longest first
+    results = {}
+    tasks = []
+    for code in code_list:
+        for decoder in ldpc_loss.DECODERS:
+            result = cached(code, decoder, args.seed, args.cap) if args.reuse else None
+            if result is None:
+                tasks.append((code.name, decoder, args.seed, args.cap))
+            else:
+                results[code.name, decoder] = result
+                print('%-11s %-5s reused from %s' % (code.name, decoder, cache_path(code.name, decoder)))
+    sizes = {code.name: code.N * len(code.layers) for code in code_list}
+    tasks.sort(key=lambda task: (sizes[task[0]], task[1] == 'fixed'), reverse=True)
+    with multiprocessing.get_context('fork').Pool(max(1, args.workers), maxtasksperchild=1) as pool:
+        for result in pool.imap_unordered(measure, tasks):
+            results[result['code'], result['decoder']] = result
+            if 'error' in result:
+                print('%-11s %-5s FAIL: %s' % (result['code'], result['decoder'], result['error']), flush=True)
+            else:
+                print('%-11s %-5s crossing %.3f dB (1 sigma %.3f dB), %d frames in %.0f s'
+                      % (result['code'], result['decoder'], result['esno_db'], result['sigma_db'],
+                         result['frames'], result['seconds']), flush=True)
+
+    lines, failures = table(code_list, results)
+    header = ('Es/N0 at %.0f%% block error rate, QPSK on AWGN, iteration cap %d, seed %s. Each crossing is '
+              'interpolated in log BLER between the two grid points around it.'
+              % (100 * ldpc_loss.TARGET_BLER, args.cap, args.seed))
+    os.makedirs(os.path.dirname(os.path.abspath(args.table)), exist_ok=True)
+    with open(args.table, 'w') as handle:
+        handle.write(header + '\n\n' + '\n'.join(lines) + '\n')
+    print('\n'.join([''] + lines + ['']))
+    print('table written to %s' % os.path.relpath(args.table))
+    if len(code_list) < len(codes.load()):
+        failures.append('%d of %d codes measured' % (len(code_list), len(codes.load())))
+    for failure in failures:
+        print('FAIL: %s' % failure)
+    verdict = 'FAIL' if failures else 'PASS'
+    print('%s: decoding loss of %d codes against the %.2f dB limit, %.0f s'
+          % (verdict, len(code_list), LIMIT_DB, time.time() - started))
+    return 1 if failures else 0
 
 
 if __name__ == '__main__':

@@ -6,18 +6,31 @@ LLR_CLIP = 60.0
 
 
 def _phi(x):
-    x = np.clip(x, 1e-12, LLR_CLIP)
-    return -np.log(np.tanh(x / 2.0))
+    out = np.clip(x, 1e-12, LLR_CLIP)
+    out *= 0.5
+    np.tanh(out, out=out)
+    np.log(out, out=out)
+    np.negative(out, out=out)
+    return out
 
 
 def _check_update(q):
-    # q: (batch, degree, Z); returns extrinsic messages of the same shape
+    # q: (degree, Z, batch); returns extrinsic messages of the same shape
     magnitude = _phi(np.abs(q))
-    total = magnitude.sum(axis=1, keepdims=True)
+    total = magnitude.sum(axis=0, keepdims=True)
     negative = (q < 0)
-    parity = np.logical_xor.reduce(negative, axis=1, keepdims=True)
-    sign = np.where(np.logical_xor(parity, negative), -1.0, 1.0)
-    return sign * _phi(total - magnitude)
+    parity = np.logical_xor.reduce(negative, axis=0, keepdims=True)
+    message = _phi(total - magnitude)
+    np.negative(message, out=message, where=np.logical_xor(parity, negative))
+    return message
+
+
+def _checks_hold(indices, hard):
+    # hard: (N, batch)
+    holds = np.ones(hard.shape[1], dtype=bool)
+    for index in indices:
+        holds &= ~np.bitwise_xor.reduce(hard[index], axis=0).any(axis=0)
+    return holds
 
 
 def decode(code, llr, max_iterations=50, schedule='layered'):
@@ -26,36 +39,43 @@ def decode(code, llr, max_iterations=50, schedule='layered'):
     batch = llr.shape[0]
     indices = [codes_module.layer_bit_index(code, layer) for layer in code.layers]
     posterior = llr.copy()
-    checks = [np.zeros((batch,) + index.shape) for index in indices]
     iterations = np.zeros(batch, dtype=np.int64)
-    active = np.ones(batch, dtype=bool)
+
+    # Bits run along the first axis and frames along the last, so a layer's gather reads whole rows
+    # of frames. Frames that stop are dropped from the working arrays.
+    rows = np.arange(batch)
+    post = np.ascontiguousarray(llr.T)
+    channel = post.copy()
+    checks = [np.zeros(index.shape + (batch,)) for index in indices]
 
     for iteration in range(1, max_iterations + 1):
-        rows = np.flatnonzero(active)
         if rows.size == 0:
             break
-        post = posterior[rows]
         if schedule == 'layered':
             for layer, index in enumerate(indices):
-                q = post[:, index] - checks[layer][rows]
-                r = _check_update(q)
-                checks[layer][rows] = r
-                post[:, index] = q + r
+                q = post[index] - checks[layer]
+                checks[layer] = _check_update(q)
+                post[index] = q + checks[layer]
         else:
             new_checks = []
             for layer, index in enumerate(indices):
-                q = post[:, index] - checks[layer][rows]
+                q = post[index] - checks[layer]
                 new_checks.append(_check_update(q))
-            post = llr[rows].copy()
+            post = channel.copy()
             for layer, index in enumerate(indices):
-                checks[layer][rows] = new_checks[layer]
-                np.add.at(post, (slice(None), index), new_checks[layer])
-        posterior[rows] = post
+                checks[layer] = new_checks[layer]
+                np.add.at(post, index, new_checks[layer])
         iterations[rows] = iteration
-        hard = (post < 0).astype(np.uint8)
-        done = ~codes_module.syndrome(code, hard).any(axis=1)
-        active[rows[done]] = False
+        done = _checks_hold(indices, (post < 0).astype(np.uint8))
+        if done.any():
+            posterior[rows[done]] = post[:, done].T
+            keep = ~done
+            rows = rows[keep]
+            post = np.ascontiguousarray(post[:, keep])
+            channel = np.ascontiguousarray(channel[:, keep])
+            checks = [np.ascontiguousarray(message[..., keep]) for message in checks]
+    posterior[rows] = post.T
 
     hard = (posterior < 0).astype(np.uint8)
-    converged = ~codes_module.syndrome(code, hard).any(axis=1)
+    converged = _checks_hold(indices, np.ascontiguousarray(hard.T))
     return hard, iterations, converged
