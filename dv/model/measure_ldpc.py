@@ -74,8 +74,14 @@ def measure(task):
 # TABLE
 
 def counts_text(result):
+    if 'bracket' not in result:
+        return ''
     return ', '.join('%s/%s at %.2f' % (format(frames, ','), format(errors, ','), esno)
                      for esno, frames, errors in result['bracket'])
+
+
+def esno_text(result):
+    return '%.2f' % result['esno_db'] if 'esno_db' in result else 'no crossing'
 
 
 def table(code_list, results):
@@ -85,19 +91,17 @@ def table(code_list, results):
     failures = []
     for code in code_list:
         fixed, floating = results[code.name, 'fixed'], results[code.name, 'float']
-        missing = [result['error'] for result in (fixed, floating) if 'error' in result]
-        if missing:
-            failures.extend(missing)
-            cells = [fixed.get('esno_db'), floating.get('esno_db')]
-            lines.append('| %s | %s | %s | not measured | %s | %s |' % (
-                code.name, *('%.2f' % value if value is not None else 'no crossing' for value in cells),
-                counts_text(fixed) if 'bracket' in fixed else '', counts_text(floating) if 'bracket' in floating else ''))
-            continue
-        loss = fixed['esno_db'] - floating['esno_db']
-        if loss > LIMIT_DB:
-            failures.append('%s loses %.2f dB, more than %.2f dB' % (code.name, loss, LIMIT_DB))
-        lines.append('| %s | %.2f | %.2f | %.2f | %s | %s |' % (
-            code.name, fixed['esno_db'], floating['esno_db'], loss, counts_text(fixed), counts_text(floating)))
+        errors = [result['error'] for result in (fixed, floating) if 'error' in result]
+        if errors:
+            failures.extend(errors)
+            loss = 'not measured'
+        else:
+            value = fixed['esno_db'] - floating['esno_db']
+            if value > LIMIT_DB:
+                failures.append('%s loses %.2f dB, more than %.2f dB' % (code.name, value, LIMIT_DB))
+            loss = '%.2f' % value
+        lines.append('| %s | %s | %s | %s | %s | %s |' % (code.name, esno_text(fixed), esno_text(floating), loss,
+                                                          counts_text(fixed), counts_text(floating)))
     return lines, failures
 
 
@@ -150,9 +154,12 @@ def main():
     header = ('Es/N0 at %.0f%% block error rate, QPSK on AWGN, iteration cap %d, seed %s. Each crossing is '
               'interpolated in log BLER between the two grid points around it.'
               % (100 * ldpc_loss.TARGET_BLER, args.cap, args.seed))
+    sigmas = [result['sigma_db'] for result in results.values() if 'sigma_db' in result]
+    footer = ('The largest standard deviation of a crossing, from the error counts of its two points, is %.3f dB.'
+              % max(sigmas) if sigmas else 'No crossing was found.')
     os.makedirs(os.path.dirname(os.path.abspath(args.table)), exist_ok=True)
     with open(args.table, 'w') as handle:
-        handle.write(header + '\n\n' + '\n'.join(lines) + '\n')
+        handle.write(header + '\n\n' + '\n'.join(lines) + '\n\n' + footer + '\n')
     print('\n'.join([''] + lines + ['']))
     print('table written to %s' % os.path.relpath(args.table))
     if len(code_list) < len(codes.load()):
