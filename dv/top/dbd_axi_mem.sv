@@ -240,6 +240,16 @@ module dbd_axi_mem #(
     return -1;
   endfunction
 
+  // Responses of an ID that wait for the channel, and whether each of them is due, stall apart.
+  function automatic int unsigned pending(int unsigned id);
+    return resp_queue[id].size();
+  endfunction
+
+  function automatic bit all_due(int unsigned id);
+    foreach (resp_queue[id][k]) if (resp_queue[id][k].due > clock_count) return 0;
+    return 1;
+  endfunction
+
   function automatic void clear();
     mem.delete();
     history.delete();

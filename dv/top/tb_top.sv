@@ -225,6 +225,201 @@ module tb_top;
     $fclose(fd);
   endtask
 
+  // INTERRUPT AND PORT HISTORY
+  // Clock t is the clock that ends with the rising edge at which clock_count reads t. A register write
+  // takes effect at the end of its first access clock C, and irq shows a status or mask change from the
+  // second clock after the clock of the change (doc/parts/datapath_out.rst, Interrupts).
+  localparam int HIST = 4096;
+  logic [7:0] irq_hist[HIST];
+  longint unsigned apb_access_clock = 0;  // first access clock of the latest APB access
+  bit apb_in_setup = 1'b0;
+  int unsigned b_count[NVNO];  // write responses per ID
+  longint unsigned b_clock[NVNO];  // clock of the latest write response per ID
+  logic [7:0] irq_allowed = 8'hff;  // lines that may be high, from IRQALLOW
+  logic [7:0] irq_reported = 8'h00;
+
+  initial for (int v = 0; v < NVNO; v++) begin
+    b_count[v] = 0;
+    b_clock[v] = 0;
+  end
+
+  always @(posedge clk) begin
+    irq_hist[clock_count%HIST] <= irq;
+    if (psel && penable && apb_in_setup) apb_access_clock <= clock_count;
+    apb_in_setup <= psel && !penable;
+    if (m_axi_bvalid && m_axi_bready) begin
+      b_count[m_axi_bid] <= b_count[m_axi_bid] + 1;
+      b_clock[m_axi_bid] <= clock_count;
+    end
+    if (rst_n && (irq & ~irq_allowed & ~irq_reported) != 0) begin
+      fail($sformatf("irq %h with only %h allowed", irq, irq_allowed));
+      irq_reported <= irq_reported | (irq & ~irq_allowed);
+    end
+  end
+
+  // Waits until the history holds the clock.
+  task automatic wait_clock(input longint unsigned t);
+    while (clock_count <= t + 1) @(posedge clk);
+  endtask
+
+  // A register write, with irq checked in the clock after its first access clock (unchanged) and in
+  // the 8 clocks from the second one (the new value).
+  task automatic write_irq(input logic [19:0] addr, input logic [31:0] data, input logic [7:0] irq_before,
+                           input logic [7:0] irq_after);
+    logic error;
+    longint unsigned c;
+    apb.write(addr, data, 1'b0, error);
+    c = apb_access_clock;
+    wait_clock(c + 9);
+    checks++;
+    if (irq_hist[(c+1)%HIST] !== irq_before)
+      fail($sformatf("write %h = %h in clock %0d: irq %h in the next clock, expected %h", addr, data, c,
+                     irq_hist[(c+1)%HIST], irq_before));
+    for (longint unsigned t = c + 2; t <= c + 9; t++) begin
+      checks++;
+      if (irq_hist[t%HIST] !== irq_after) begin
+        fail($sformatf("write %h = %h in clock %0d: irq %h in clock %0d after it, expected %h", addr, data, c,
+                       irq_hist[t%HIST], t - c, irq_after));
+        break;
+      end
+    end
+  endtask
+
+  // Polls a register until it matches under the mask.
+  task automatic poll(input logic [19:0] addr, input logic [31:0] data, input logic [31:0] mask);
+    logic [31:0] rdata;
+    longint unsigned start = clock_count;
+    checks++;
+    forever begin
+      apb.read(addr, rdata);
+      if ((rdata & mask) === (data & mask)) break;
+      if (clock_count - start > DRAIN_CLOCKS) begin
+        fail($sformatf("register %h still %h after %0d clocks, waiting for %h under %h", addr, rdata,
+                       DRAIN_CLOCKS, data, mask));
+        break;
+      end
+      repeat (8) @(posedge clk);
+    end
+  endtask
+
+  // SWEEP OF A WRITE AROUND THE STATUS SET OF A RECORD
+  // The record's write responses are held (HOLD) until the op releases them, and the op starts a write of
+  // VNO_STATUS or VNO_IRQ_MASK of the same VNO a chosen number of clocks after the release. The clock S
+  // in which the record sets RECORD is found from irq: every clock S that the status read at the end and
+  // irq[v] from the release to 40 clocks after the write fit under the rules of the specification (status
+  // clear and set in one clock leave the bit set, irq one clock after the status or mask) is a candidate.
+  // The first sweep of a run is the calibration: it must fix S alone, which gives the distance L from the
+  // last write response to S. Every later sweep takes S as its last response plus L, aims the write at
+  // S + j and fails if that S does not fit what was seen.
+  localparam int SWEEP_LEAD = 30;  // clocks from the op to the release of the held responses
+  bit sweep_calibrated = 0;
+  longint sweep_l;  // S less the clock of the record's last write response
+  longint sweep_r;  // last write response less the release clock
+  longint sweep_e;  // first access clock less the release clock and the clocks waited
+  bit sweep_hit[string];
+
+  function automatic bit sweep_fits(input int unsigned v, input longint s, input longint c, input bit is_mask,
+                                    input logic [2:0] data, input logic [2:0] status0, input logic [2:0] mask0,
+                                    input longint from, input longint to, input logic [2:0] status_end);
+    logic [2:0] status = status0;
+    logic [2:0] mask = mask0;
+    for (longint t = from; t < to; t++) begin
+      // irq in clock t + 1 is the OR of status and mask as they stand in clock t
+      if (irq_hist[(t+1)%HIST][v] !== |(status & mask)) return 0;
+      if (!is_mask && t == c) status = status & ~data;
+      if (t == s) status[0] = 1'b1;
+      if (is_mask && t == c) mask = data;
+    end
+    return status === status_end;
+  endfunction
+
+  function automatic string irq_edges(input int unsigned v, input longint from, input longint to, input longint c);
+    string text = "";
+    for (longint t = from + 1; t <= to; t++)
+      if (irq_hist[t%HIST][v] !== irq_hist[(t-1)%HIST][v])
+        text = {text, $sformatf(" %s at C%s%0d", irq_hist[t%HIST][v] ? "rise" : "fall", t >= c ? "+" : "-",
+                                t >= c ? t - c : c - t)};
+    return text == "" ? " none" : text;
+  endfunction
+
+  task automatic sweep(input int unsigned v, input int unsigned n, input logic [19:0] addr, input logic [31:0] data,
+                       input int j);
+    logic [31:0] rdata;
+    logic [31:0] status0;
+    logic [31:0] mask0;
+    logic [31:0] status1;
+    logic error;
+    int unsigned b0;
+    longint t0, c, b_last, s_pred, wait_clocks, to, fits, first_fit;
+    bit is_mask;
+    string key;
+    string name;
+    is_mask = addr[5:0] == 6'h08;
+    // a conditional of two literals pads the shorter one, so the name is assigned in branches
+    if (is_mask) name = "VNO_IRQ_MASK";
+    else name = "VNO_STATUS";
+    while (memory.pending(v) < n || !memory.all_due(v)) @(posedge clk);
+    apb.read(20'h00404 + v * 20'h40, status0);
+    apb.read(20'h00408 + v * 20'h40, mask0);
+    @(posedge clk);
+    b0 = b_count[v];
+    t0 = clock_count + 1;
+    memory.stall_until[v] = memory.clock_count + SWEEP_LEAD;
+    wait_clocks = sweep_calibrated ? sweep_r + sweep_l + j - sweep_e : SWEEP_LEAD + n + 40;
+    if (wait_clocks < 0) wait_clocks = 0;
+    repeat (wait_clocks) @(posedge clk);
+    apb.lead_clocks = 0;
+    apb.transfer(1'b1, addr, data, 4'hf, rdata, error);
+    apb.lead_clocks = 1;
+    c = apb_access_clock;
+    checks++;
+    if (error !== 1'b0) fail($sformatf("sweep write %h: PSLVERR", addr));
+    while (b_count[v] < b0 + n) @(posedge clk);
+    b_last = b_clock[v];
+    to = ((c > b_last) ? c : b_last) + 40;
+    wait_clock(to + 8);
+    apb.read(20'h00404 + v * 20'h40, status1);
+    memory.stall_until[v] = '1;
+
+    fits = 0;
+    first_fit = -1;
+    for (longint s = t0; s + 3 <= to; s++) begin
+      if (sweep_fits(v, s, c, is_mask, data[2:0], status0[2:0], mask0[2:0], t0, to, status1[2:0])) begin
+        if (fits == 0) first_fit = s;
+        fits++;
+      end
+    end
+    checks++;
+    if (!sweep_calibrated) begin
+      if (fits != 1) begin
+        fail($sformatf("sweep calibration, VNO %0d: %0d set clocks fit, irq%s, status %h then %h", v, fits,
+                       irq_edges(v, t0, to, c), status0, status1));
+        return;
+      end
+      sweep_l = first_fit - b_last;
+      sweep_r = b_last - t0;
+      sweep_e = c - t0 - wait_clocks;
+      sweep_calibrated = 1;
+      $display("tb_top: sweep calibration, VNO %0d: RECORD set %0d clocks after the last write response", v,
+               sweep_l);
+      return;
+    end
+    s_pred = b_last + sweep_l;
+    if (!sweep_fits(v, s_pred, c, is_mask, data[2:0], status0[2:0], mask0[2:0], t0, to, status1[2:0])) begin
+      fail($sformatf({"sweep, VNO %0d: %s %h written in clock C = S%s%0d, irq%s, status %h then %h",
+                      " (%0d set clocks fit%s)"}, v, name, data, c >= s_pred ? "+" : "-",
+                     c >= s_pred ? c - s_pred : s_pred - c, irq_edges(v, t0, to, c), status0, status1, fits,
+                     fits != 0 ? $sformatf(", the first at S%s%0d", first_fit >= s_pred ? "+" : "-",
+                                           first_fit >= s_pred ? first_fit - s_pred : s_pred - first_fit) : ""));
+      return;
+    end
+    key = $sformatf("%0d %0d %0d %0d", is_mask, data[2:0], status0[0], c - s_pred);
+    sweep_hit[key] = 1;
+    $display("%s", $sformatf({"tb_top: sweep VNO %0d: %s %h in clock C = S%s%0d (aimed at %0d), RECORD %0d before,",
+                              " status %h after, irq%s"}, v, name, data, c >= s_pred ? "+" : "-",
+             c >= s_pred ? c - s_pred : s_pred - c, j, status0[0], status1, irq_edges(v, t0, to, c)));
+  endtask
+
   // CONFIGURATION SCRIPT
   task automatic run_script();
     int fd;
@@ -289,6 +484,56 @@ module tb_top;
         "BERR": begin
           void'($fscanf(fd, "%h %h", a, d));
           memory.error_next[a] = d;
+        end
+        "HOLD": begin
+          // responses of an ID held until an op releases them
+          void'($fscanf(fd, "%h", a));
+          memory.stall_until[a] = '1;
+        end
+        "WAIT": begin
+          void'($fscanf(fd, "%h", a));
+          repeat (a) @(posedge clk);
+        end
+        "P": begin
+          void'($fscanf(fd, "%h %h %h", a, d, m));
+          poll(a[19:0], d, m);
+        end
+        "IRQALLOW": begin
+          void'($fscanf(fd, "%h", a));
+          irq_allowed  = a[7:0];
+          irq_reported = '0;
+        end
+        "IRQ": begin
+          void'($fscanf(fd, "%h %h", d, m));
+          checks++;
+          if ((irq & m[7:0]) !== (d[7:0] & m[7:0]))
+            fail($sformatf("irq %h, expected %h under %h", irq, d[7:0], m[7:0]));
+        end
+        "WI": begin
+          int unsigned irq_before, irq_after;
+          void'($fscanf(fd, "%h %h %h %h", a, d, irq_before, irq_after));
+          write_irq(a[19:0], d, irq_before[7:0], irq_after[7:0]);
+        end
+        "SWEEP": begin
+          int unsigned n;
+          int j;
+          void'($fscanf(fd, "%h %h %h %h %d", a, n, m, d, j));
+          sweep(a, n, m[19:0], d, j);
+        end
+        "SWEEPCOVER": begin
+          // every clock from S + lo to S + hi reached by a write of this register and value with RECORD as given
+          int unsigned kind, value, init;
+          int lo, hi;
+          string name;
+          void'($fscanf(fd, "%h %h %h %d %d", kind, value, init, lo, hi));
+          if (kind != 0) name = "VNO_IRQ_MASK";
+          else name = "VNO_STATUS";
+          for (int k = lo; k <= hi; k++) begin
+            checks++;
+            if (!sweep_hit.exists($sformatf("%0d %0d %0d %0d", kind, value, init, k)))
+              fail($sformatf("no %s write of %0d with RECORD %0d reached clock S%s%0d", name, value, init,
+                             k < 0 ? "-" : "+", k < 0 ? -k : k));
+          end
         end
         default: fail($sformatf("unknown script operation %s", op));
       endcase

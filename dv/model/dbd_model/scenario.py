@@ -94,6 +94,7 @@ class Vno:
     ring_stride: int = 3
     plan_base: int = 0
     plan_cap: int = 8
+    irq_mask: int = 7
 
 
 @dataclass
@@ -146,6 +147,8 @@ class Scenario:
     check: object = None              # called with the scenario, outcomes and back end after the model run
     adc_gaps: tuple = None            # percent, longest gap and seed name of clocks the ADC model holds between lines
     first_timestamp: int = 0          # added to the time base, which the testbench loads before the first line
+    late_ops: list = field(default_factory=list)       # (phase, symbols after its first strobe, script lines)
+    quota_vnos: list = field(default_factory=list)     # VNOs whose admissions the model decides by quota
 
 
 def uw_words(table):
@@ -299,7 +302,7 @@ def configure(sc, phase, script, plan_model, uw_table, code_table):
     # VNOs, plan regions and the first plan in bank 1
     for v in sc.vnos:
         i = v.index
-        script.write(vno_reg(i, VNO_IRQ_MASK), 7)
+        script.write(vno_reg(i, VNO_IRQ_MASK), v.irq_mask)
         script.write(vno_reg(i, VNO_QUOTA), v.quota)
         script.write(vno_reg(i, VNO_QUANTUM), v.quantum)
         script.write(vno_reg(i, VNO_ICAP), v.icap)
@@ -433,6 +436,9 @@ class BackEnd:
         self.rings = {v.index: [(0, v.ring_base, v.ring_log2, v.ring_stride)] for v in sc.vnos}
         self.holds = None
         self.desc = 0
+        self.quota_order = {}
+        self.quota_held = {}
+        self.quota_log = []           # (header end clock, VNO, pages needed, quota, granted)
         self.segments_seen = 0
         self.stages = {name: [] for name in BUS_FIELDS}
 
@@ -480,9 +486,21 @@ class BackEnd:
             self.flush_back()
             return None
 
-        # admission is granted: every scenario keeps a VNO's slots per superframe within its quota
+        # admission is granted: every scenario keeps a VNO's slots per superframe within its quota, except for
+        # the VNOs whose admissions the model decides (sc.quota_vnos)
         mc = decision.mc
         long_code = (mc >> 14) & 1
+        if window.vno in self.sc.quota_vnos and not self.admit_by_quota(window.vno, 4 if long_code else 1, heard):
+            a = decision.admission
+            self.stages['hdr_adm'].append((a['car'], a['vno'], a['slot'], a['modcod'], a['mc'], a['dir'],
+                                           a['timing'], a['sfn'], a['sftime'], a['freq']))
+            self.stages['sch_adm'].append((car.index, 0, self.desc))
+            self.dmp.admit(car.index, False, self.desc)
+            self.stages['det_sym'].extend((car.index,) + line for line in det.stream(burst, det.END_DENY))
+            self.lre_out(car.index, det.KIND_END, 1, 0, 0, det.END_DENY)
+            self.flush_back()
+            self.count(window.vno, records.EVT_DROP['quota'])
+            return None
         desc = self.desc
         self.desc += 1
         a = decision.admission
@@ -539,6 +557,36 @@ class BackEnd:
             self.count(vno, records.EVT_CRC_FAIL)
         self.count(vno, records.EVT_DEC_ITERS, result.iterations)
         return rec
+
+    def admit_by_quota(self, vno, need, heard):
+        """Admission of a VNO whose pages stay held until its stalled responses return (sc.quota_vnos).
+
+        The decision falls within HEADER_LATENCY clocks after the header ends at the ADC in clock `heard`. It uses
+        the quota written last before then, and no page of the VNO may be freed before the last decision, so
+        every response of the VNO must be held from before its first admission until after its last one.
+        """
+        config = next(v for v in self.sc.vnos if v.index == vno)
+        quota = config.quota
+        for clock, _, data in sorted(self.late_writes(lambda a: a == vno_reg(vno, VNO_QUOTA))):
+            if heard - CONTROL_MARGIN < clock < heard + HEADER_LATENCY + CONTROL_MARGIN:
+                raise ValueError('VNO %d quota written at clock %d, too close to an admission at %d' % (
+                    vno, clock, heard))
+            if clock < heard:
+                quota = data & 0x7F
+        stalls = [(clock, clock + clocks) for clock, kind, stalled, clocks, _ in self.controls
+                  if kind == 'stall' and stalled == vno]
+        if not any(start + CONTROL_MARGIN < heard and heard + HEADER_LATENCY + CONTROL_MARGIN < stop
+                   for start, stop in stalls):
+            raise ValueError('VNO %d admission at clock %d outside a stall of its responses' % (vno, heard))
+        held = self.quota_held
+        if self.quota_order.get(vno, -1) > heard:
+            raise ValueError('VNO %d admissions out of header order' % vno)
+        self.quota_order[vno] = heard
+        granted = held.get(vno, 0) + need <= quota
+        if granted:
+            held[vno] = held.get(vno, 0) + need
+        self.quota_log.append((heard, vno, need, quota, granted))
+        return granted
 
     def flush_back(self):
         """Move the trk and dmp outputs of the burst just run into the stage lists."""
@@ -922,6 +970,8 @@ def run(sc, out):
                    for index, after, vno, responses in sc.bus_errors if index == number]
         events += [(strobes[0] + int(after * symbol_clocks), 5, ('read', addr, mask))
                    for index, after, addr, mask in sc.late_reads if index == number]
+        events += [(strobes[0] + int(after * symbol_clocks), 6 + k, ('ops', lines))
+                   for k, (index, after, lines) in enumerate(sc.late_ops) if index == number]
         controls = []
         for when, _, action in sorted(events):
             if action[0] == 'strobe':
@@ -943,6 +993,9 @@ def run(sc, out):
                 script.read(action[1], 0, action[2])
             elif action[0] == 'berr':
                 script.bus_error(action[1], action[2])
+            elif action[0] == 'ops':
+                # testbench operations written as they stand (interrupt checks, polls, holds)
+                script.lines.extend(action[1])
             else:
                 plan_model.clock = when
                 load_plan(sc, phase, action[1], script, plan_model, phase.swap_vnos)
@@ -1273,6 +1326,8 @@ from . import scen_channel  # noqa: E402
 SCENARIOS.update(scen_channel.SCENARIOS)
 from . import random_traffic  # noqa: E402
 SCENARIOS.update(random_traffic.SCENARIOS)
+from . import scen_irq  # noqa: E402
+SCENARIOS.update(scen_irq.SCENARIOS)
 
 
 def write_stages(out, back):

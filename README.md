@@ -33,7 +33,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Features that work today
 
-- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (28 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
+- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (33 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
 - A plan of 1,024 active slots in one superframe (`full_plan`, a known issue below) and the 48-bit timestamp through its wrap (`timestamp_wrap`).
 - QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the two random top-level scenarios.
 - Drops counted once each: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
@@ -45,6 +45,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 - Bus-functional models of the ADC (with gaps in valid), the timing source and the APB4 manager (`dv/common`), next to the AXI memory model.
 - A ship-motion channel (Doppler ramp and oscillator phase noise at 14 GHz) in trk unit seeds and top-level scenarios.
 - Directed tests of every pair of requests that meet on one register or resource in the same clock (`doc/interface.rst`, "Requests that meet").
+- Directed top-level tests of the per-VNO interrupt (`dv/model/dbd_model/scen_irq.py`): each of the 8 lines raised only by its own VNO's record or drop, the line under the mask, W1C clears, a status clear and a mask write swept over the clock in which a record sets RECORD, and SLVERR with halt and RESTART. `quota_exact` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
 ## Layout
 
@@ -189,7 +190,7 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. They produce almost no overrun after admission, and carrier disable is not among their events.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write), and the tests reach only 3 of the 6 loop symbols in flight that the checker allows. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
-- Test gaps: `target_throughput` does not require the records to pass their CRC, the decoding loss is measured for one code (rate 1/2, N = 1,536), interrupts are checked at top level by the random scenarios only, and no directed top-level test predicts an exact count of quota drops. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- Test gaps: `target_throughput` does not require the records to pass their CRC, the decoding loss is measured for one code (rate 1/2, N = 1,536), and the top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`) find the clock in which RECORD sets from the `irq` port, so they rest on the specified one-clock delay from status to line, and sweep RECORD only, not DROP or BUS_ERROR. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The Es/N0 estimate has no accuracy bound in the specification. The ship-motion scenarios report a bias of -0.30 dB and a spread of 0.46 dB at 6 dB, and -0.08 dB and 0.56 dB at 3.5 dB, over 18 records each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
