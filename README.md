@@ -33,7 +33,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Features that work today
 
-- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (31 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
+- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (34 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
 - A plan of 1,024 active slots in one superframe (`full_plan`, a known issue below) and the 48-bit timestamp through its wrap (`timestamp_wrap`).
 - QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the two random top-level scenarios.
 - Drops counted once each: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
@@ -45,6 +45,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 - Bus-functional models of the ADC (with gaps in valid), the timing source and the APB4 manager (`dv/common`), next to the AXI memory model.
 - A ship-motion channel (Doppler ramp and oscillator phase noise at 14 GHz) in trk unit seeds and top-level scenarios.
 - Directed tests of every pair of requests that meet on one register or resource in the same clock (`doc/interface.rst`, "Requests that meet").
+- Directed top-level tests of the per-VNO interrupt (`dv/model/dbd_model/scen_irq.py`): each of the 8 lines raised only by its own VNO's record or drop, the line under the mask, W1C clears, a status clear and a mask write swept over the clock in which a record sets RECORD, and SLVERR with halt and RESTART. `quota_exact` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
 ## Layout
 
@@ -208,7 +209,7 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. Each disables three slow carriers with a burst in flight, two in the payload (END ABORT, counted as overrun) and one before the PRE run ('carrier disabled'), and enables them again. After its enable such a carrier carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. Preambles of the slow carriers are placed to end just ahead of headers of the carrier with the small region, so those bursts wait for the estimator and overrun after admission. The model gives these overruns as possible, not sure, and the check fails a run with fewer than 3 of them or fewer than 3 bursts ended by a disable.
 - `random_gale` and `random_squall` fail and are marked known in `dv/tests.txt`. They are `random_north_sea` and `random_monsoon` with a crowded header in every superframe and the carrier disables two superframes apart from superframe 12. In `random_squall` the bound assertion `a_fill_settles` of det fails at clock 860,825, two clocks after the CAR_CTRL write that disables carrier 4 during the payload of its burst. The det note gives END ABORT for that burst and no other effect. In `random_gale` the release assertion `a_good_written` of out fails at clock 563,258. VNO 3 had its responses held for 76,800 clocks, with one 16-beat burst to ring entry 5 (0x10300dc0) issued at clock 542,336. After the stall it issued five more bursts to the same entry, from 0x10300dc0 up to the 4 KB boundary, and the assertion fires one clock after the last of their responses. Neither cause has been found, and both runs stop at the assertion, so the check after simulation does not run.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The det unit seed `catch_up` must reach 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
-- Test gaps: `target_throughput` does not require the records to pass their CRC, the decoding loss is measured for one code (rate 1/2, N = 1,536), interrupts are checked at top level by the random scenarios only, and no directed top-level test predicts an exact count of quota drops. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- Test gaps: `target_throughput` does not require the records to pass their CRC, and the top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`) find the clock in which RECORD sets from the `irq` port, so they rest on the specified one-clock delay from status to line, and sweep RECORD only, not DROP or BUS_ERROR. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. It sums block powers, and every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each. The top-level ship-motion scenarios were not run again after the change of estimator.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
