@@ -2,7 +2,7 @@
 
 Every scenario runs one 16 Msym/s carrier, so a burst of the short QPSK code takes about 4,700 clocks and a
 scenario stays short in simulated time. The testbench operations that these scenarios write into apb.txt
-(dv/top/tb_top.sv, CONFIGURATION SCRIPT) are:
+(the configuration script section of the top-level testbench) are:
 
 * ``IRQALLOW m``: from now on any irq line outside m that is high fails the run, in every clock;
 * ``IRQ d m``: the irq port equals d under m now;
@@ -17,9 +17,9 @@ scenario stays short in simulated time. The testbench operations that these scen
 * ``SWEEPCOVER kind d init lo hi``: writes of d to VNO_STATUS (kind 0) or VNO_IRQ_MASK (kind 1) with RECORD
   equal to init before the record reached every clock from S + lo to S + hi.
 
-The expectations written into the script follow from the specification (doc/interface.rst, register map,
-'Requests that meet'; doc/parts/datapath_out.rst, Statistics and Interrupts) and each scenario's check confirms
-that the model gives every burst the outcome the script assumes.
+The expectations written into the script follow from the interface specification (register map, 'Requests
+that meet') and the datapath note (statistics and interrupts), and each scenario's check confirms that the
+model gives every burst the outcome the script assumes.
 """
 from . import channel, gen, records
 
