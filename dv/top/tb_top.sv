@@ -228,7 +228,7 @@ module tb_top;
   // INTERRUPT AND PORT HISTORY
   // Clock t is the clock that ends with the rising edge at which clock_count reads t. A register write
   // takes effect at the end of its first access clock C, and irq shows a status or mask change from the
-  // second clock after the clock of the change (doc/parts/datapath_out.rst, Interrupts).
+  // second clock after the clock of the change (datapath note, interrupts).
   localparam int HIST = 4096;
   logic [7:0] irq_hist[HIST];
   longint unsigned apb_access_clock = 0;  // first access clock of the latest APB access

@@ -115,7 +115,7 @@ def _prod(v):
 
 
 def _responses(vno_config, seq, info_bits=768):
-    """Write responses of record seq: one per INCR burst (doc/parts/datapath_out.rst, Records and bursts)."""
+    """Write responses of record seq: one per INCR burst (datapath note, records and bursts)."""
     address = records.ring_address(vno_config.ring_base, vno_config.ring_log2, vno_config.ring_stride, seq)
     return len(records.axi_bursts(address, records.META_BYTES + info_bits // 8))
 
@@ -272,7 +272,7 @@ def irq_clear_sweep():
     VNO 2's write responses are held by the testbench, which releases each record's responses and starts the
     clear a chosen number of clocks later, so the clear's first access clock C is placed against the last write
     response. S itself is not on a port: the testbench takes it from irq[2], which shows the status from the
-    second clock after the clock of a change (doc/parts/datapath_out.rst, Interrupts). The first record
+    second clock after the clock of a change (datapath note, interrupts). The first record
     calibrates: RECORD clear before, the clear long after S, so irq rises in S + 2 and falls in C + 2, which fixes
     the distance L from the last write response to S. Every later record takes S as its last response plus L,
     aims the clear at S + j, and is checked against the rules (a set and a clear in one clock leave the bit
