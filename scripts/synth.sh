@@ -159,14 +159,34 @@ synth_block() {
   fi
   unset SYNTH_BLACKBOXES
 
+  # Paths between units against the unit timing models first, because the whole netlist may not
+  # fit in memory.
+  local models=""
+  for unit in "${all_units[@]}"; do
+    if [ ! -s "build/synth/$unit/model.lib" ]; then
+      echo "FAIL top: no timing model of $unit, run the unit first" >"$out/summary.txt"
+      return
+    fi
+    models+=" build/synth/$unit/model.lib"
+  done
+  if ! SYNTH_UNIT_MODELS=$models step "$out" models sta -no_init -exit syn/block_models.tcl >"$out/models.log" 2>&1 ||
+    ! grep -q '^MODELS_SETUP ' "$out/models.log" || ! grep -q '^MODELS_HOLD ' "$out/models.log"; then
+    echo "FAIL top: timing against the unit models, see $out/models.log" >"$out/summary.txt"
+    return
+  fi
+  grep '^MODELS_' "$out/models.log" | sed 's/^/top /' >"$out/models.txt"
+
   export SYNTH_NETLISTS="$netlists $out/netlist.v" SYNTH_UNIT_INSTANCES=$instances
   repair_and_time top "$out"
-  grep -q '^FAIL' "$out/summary.txt" && return
+  if grep -q '^FAIL' "$out/summary.txt"; then
+    cat "$out/models.txt" >>"$out/summary.txt"
+    return
+  fi
   if [ ! -s "$out/units.txt" ] || [ ! -f "$out/failing.txt" ]; then
     echo "FAIL top: no timing per unit or no failing path list, see $out/buffer.log" >"$out/summary.txt"
     return
   fi
-  cat "$out/units.txt" >>"$out/summary.txt"
+  cat "$out/units.txt" "$out/models.txt" >>"$out/summary.txt"
 }
 
 mkdir -p build/synth
@@ -193,7 +213,7 @@ for unit in "${units[@]}"; do
   lines=$(cat "build/synth/$unit/summary.txt" 2>/dev/null || echo "FAIL $unit: no result")
   echo "$lines" | tee -a "$summary"
   # Hold is timed before clock-tree synthesis and hold repair, so only setup fails the run here.
-  case $lines in *FAIL* | *"setup_slack -"*) status=1 ;; esac
+  case $lines in *FAIL* | *"setup_slack -"* | *"MODELS_SETUP slack -"*) status=1 ;; esac
 done
 # Worst failing setup paths of the block, one per endpoint: slack, start and end
 if [ $block = 1 ] && [ -s build/synth/top/failing.txt ]; then
