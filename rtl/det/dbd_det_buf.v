@@ -135,6 +135,7 @@ module dbd_det_buf (
   reg                       fill_filled;
   reg     [DET_RSIZE_W-1:0] fill_last;
   reg     [ DET_RAM_AW-1:0] fill_base;
+  reg                       fill_en;
   reg     [ DET_WIDX_W-1:0] acq_nw;
   reg     [DET_RSIZE_W-1:0] acq_size;
   reg                       acq_filled;
@@ -148,6 +149,7 @@ module dbd_det_buf (
     fill_filled = 1'b0;
     fill_last   = {DET_RSIZE_W{1'b0}};
     fill_base   = {DET_RAM_AW{1'b0}};
+    fill_en     = 1'b0;
     acq_nw      = {DET_WIDX_W{1'b0}};
     acq_size    = {DET_RSIZE_W{1'b0}};
     acq_filled  = 1'b0;
@@ -158,6 +160,7 @@ module dbd_det_buf (
       fill_size = fill_size
                 | (cfg_car_rsize[cs*DET_RSIZE_W+:DET_RSIZE_W] & {DET_RSIZE_W{fill_hot[DBD_NCAR+cs]}});
       fill_filled = fill_filled | (filled[cs] & fill_hot[DBD_NCAR+cs]);
+      fill_en = fill_en | (cfg_car_en[cs] & fill_hot[DBD_NCAR+cs]);
       fill_last = fill_last | (last_ofs[cs] & {DET_RSIZE_W{fill_hot[2*DBD_NCAR+cs]}});
       fill_base = fill_base
                 | (cfg_car_rbase[cs*DET_RAM_AW+:DET_RAM_AW] & {DET_RAM_AW{fill_hot[3*DBD_NCAR+cs]}});
@@ -174,7 +177,9 @@ module dbd_det_buf (
   wire [DET_WIDX_W-1:0] fill_dist = fill_nw - fill_word;
   wire fill_new = fill_dist[DET_WIDX_W-1] || fill_dist == {DET_WIDX_W{1'b0}};
   wire fill_before = !fill_filled && fill_word[DET_WIDX_W-1];
-  wire fill_old = fill_before
+  // A refill whose carrier is disabled is refused as overwritten. The disable restarts nw, so the
+  // word chosen before it would otherwise count as not yet written and the request would go unanswered.
+  wire fill_old = fill_before || !fill_en
                || (!fill_new && (fill_dist > {{(DET_WIDX_W - DET_RSIZE_W) {1'b0}}, fill_size}));
   wire fill_ok = fill_req && !fill_new && !fill_old;
 

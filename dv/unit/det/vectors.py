@@ -38,6 +38,7 @@ class Lane:
     jump_at: int = 0     # first sample whose count jumps by jump, see det.Samples
     jump: int = 0
     fdelay: int = 0      # CAR_FDELAY, filter delay in samples
+    cut: tuple = None    # (n, g): disabled g clocks after the write of sample n, the next lane enabled 300 later
 
 
 @dataclass
@@ -176,6 +177,19 @@ def directed(seed_name, rng):
         second.bursts = [Plan(2, 3, 2, 10.3, 0, MC_QPSK, present=False, sfn=2),
                          Plan(2, 3, 3, 300.3, 0, MC_QPSK, sfn=2), Plan(2, 3, 4, 2200.7, 1, MC_QPSK, sfn=2)]
         return [first, second], 0
+    if seed_name == 'disable_in_collect':
+        # Each epoch but the last is disabled in the middle of its burst's header, 0 to 2 clocks after a
+        # header word is written, so the disable meets the window's refill of that word. The last
+        # epoch's burst must then run to END DONE on the same carrier.
+        epochs = []
+        for sfn, wait in ((1, 0), (2, 1), (3, 2)):
+            lane = Lane(4, 160, 32, 2, 2, 300, 256, 0x98, 6000, markers={sfn: 40}, count=175, cut=(175, wait))
+            lane.bursts = [Plan(4, 1 + sfn, sfn, 80.3, 0, MC_QPSK, sfn=sfn)]
+            epochs.append(lane)
+        last = Lane(4, 160, 32, 2, 2, 300, 256, 0x98, 6000, markers={0: 40})
+        last.bursts = [Plan(4, 6, 4, 80.6, 1, MC_QPSK, sfn=0)]
+        last.count = int(last.bursts[0].at) + 2 * (last.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 100
+        return epochs + [last], 0
     if seed_name == 'quiet_carrier':
         lane = Lane(4, 3, 64, 5, 2, 100, 400, 0xB9, 6000, markers={1: 60, 2: 3400}, jump_at=3000)
         lane.bursts = [Plan(4, 2, 0, 400.3, 0, MC_QPSK), Plan(4, 2, 1, 3700.6, 1, MC_QPSK, sfn=2)]
@@ -329,17 +343,9 @@ def build(seed_name):
     emit('S 1 %012x' % sftime)
     sftimes = {1: sftime}
     strobe_clocks = {1: [start_clock]}
-    switches = sorted([(lane.enable_at, key, 1) for key, lane in enumerate(lanes) if lane.enable_at]
-                      + [(lane.disable_at, key, 0) for key, lane in enumerate(lanes) if lane.disable_at])
 
     def begin(lane):
         return lane.enable_at + 100 if lane.enable_at else 0
-
-    # later strobes lead every carrier's marker of that superframe by 20 samples
-    strobes = []
-    for sfn in sorted({number for lane in lanes for number in lane.markers} - {1}):
-        at = min(int((lane.markers[sfn] - 20) * lane.period) + begin(lane) for lane in lanes if sfn in lane.markers)
-        strobes.append((at, sfn))
 
     # per clock sample arrivals, one carrier per clock
     signals = {key: lane_signal(rng, lane, lane.count, uw) for key, lane in enumerate(lanes)}
@@ -348,7 +354,20 @@ def build(seed_name):
         offset = int(rng.integers(0, int(lane.period)))
         for n in range(1, lane.count + 1):
             arrivals.append((int(offset + n * lane.period) + begin(lane), lane.car, n, key))
+        if lane.cut:
+            sample, wait = lane.cut
+            lane.disable_at = int(offset + sample * lane.period) + begin(lane) + 1 + wait
+            lanes[key + 1].enable_at = lane.disable_at + 300
     arrivals.sort()
+    switches = sorted([(lane.enable_at, key, 1) for key, lane in enumerate(lanes) if lane.enable_at]
+                      + [(lane.disable_at, key, 0) for key, lane in enumerate(lanes) if lane.disable_at])
+
+    # later strobes lead every carrier's marker of that superframe by 20 samples
+    strobes = []
+    for sfn in sorted({number for lane in lanes for number in lane.markers} - {1}):
+        at = min(int((lane.markers[sfn] - 20) * lane.period) + begin(lane) for lane in lanes if sfn in lane.markers)
+        strobes.append((at, sfn))
+    strobes.sort()
 
     # windows ahead of their bursts: (clock to issue, line, plan)
     pending = []
@@ -479,6 +498,16 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 count(1, burst.vno, det.EVT_OVERRUN)
                 outcomes[id(burst)] = (det.EVT_DETECT, None, acq)
                 continue
+
+            # a disable before the last header word is written drops the burst in Collect
+            disabled = disabled_at.get(key)
+            header_end = store.word_written(acq.n_det + 2 * (lane.l0 + HDR_SYMBOLS) + 4)
+            if disabled is not None and (header_end is None or header_end > disabled - MARGIN):
+                if disabled - taken[-1] < MARGIN or (header_end is not None and header_end - disabled < MARGIN):
+                    raise ValueError('burst %d of carrier %d is too close to its disable' % (burst.slot, lane.car))
+                count(1, burst.vno, det.EVT_CAR_DISABLED)
+                outcomes[id(burst)] = (det.EVT_DETECT, None, acq)
+                continue
             bst = det.Burst(window, acq, lane.l0, uw[lane.uwsel], sftimes[burst.sfn], track)
             det.collect(bst)
             contexts.append(bst.context())
@@ -596,6 +625,18 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
             require(det.before(s0, ends[-1]), 'a new span lies before the last end of the first epoch')
         require(stores[0].end_aged_at(ends[-1], first.rsize) is None, 'E(c) of the first epoch set at the disable')
         require(second.enable_at - first.disable_at >= 300, 'disabled for 300 clocks')
+    elif seed_name == 'disable_in_collect':
+        *cut, last = lanes
+        for lane in cut:
+            burst = lane.bursts[0]
+            header = outcomes[id(burst)][2].n_det + 2 * lane.l0
+            require(lane.cut[0] % 4 == 3 and header < lane.cut[0] < header + 2 * HDR_SYMBOLS,
+                    'epoch of burst %d ends at a word of its header' % burst.slot)
+            require(outcomes[id(burst)][:2] == (det.EVT_DETECT, None)
+                    and events.get((1, burst.vno, det.EVT_CAR_DISABLED)) == 1,
+                    'burst %d detected and dropped at the disable' % burst.slot)
+        require(not any(c[1] != last.bursts[0].vno for c in contexts), 'no context for a burst cut in Collect')
+        require(outcomes[id(last.bursts[0])][:2] == (det.EVT_DETECT, det.END_DONE), 'burst after the last enable done')
     elif seed_name == 'quiet_carrier':
         lane = lanes[0]
         store = stores[0]
