@@ -280,3 +280,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - Both estimates use the per-block powers: the sum Q of each block's squared coherent magnitude over its length, the energy T and the block count k give Es/N0 = (nQ - kT) / (n (T - Q)), which has no bias from the block phases. Block power over the preamble length uses a 64-entry reciprocal table. The pipeline stays 29 clocks.
      - ``make test`` (``dv/model/measure_esno.py``, 72 points, fails before the fix); every ``unit trk`` seed bit-exact to the model; ``top one_carrier_qpsk`` and ``mixed_rates``
+   * - DR-54
+     - A CAR_CTRL write that disables a carrier in the clock a window refill of that carrier is chosen. The sample buffer checked the refill after the carrier's written-word count had restarted, so the word looked not yet written and the request got neither a grant nor an overrun. The window kept the word pending, and after the next enable every burst of the carrier stayed in Collect until reset (``random_squall``, clock 860,825, ``a_fill_settles``).
+     - serious
+     - The buffer answers a refill of a disabled carrier as an overrun. The context already puts the disable first, so the burst ends as 'carrier disabled' in Collect and with END ABORT in its payload, and the pending word is released.
+     - det unit seed ``disable_in_collect`` (fails before the fix); top-level ``random_squall``; checker property ``a_fill_settles``
