@@ -67,12 +67,17 @@ module dbd_out_release_sva #(
   // WRITES AND RESPONSES
   // Per ID, the addresses of bursts not yet answered in issue order. Per ring entry, the
   // bursts of its latest record not yet answered, whether one was answered with an error and
-  // whether any was written.
+  // whether any was written since the entry was last released.
   logic [31:0] open_addr[NV][$];
   int entry_open[NV][int];
   logic entry_bad[NV][int];
   logic entry_written[NV][int];
   logic [NV-1:0] bad_seen;
+
+  logic [15:0] rel_prod;
+  int rel_entry;
+  assign rel_prod  = ring_prod[rel_vno*16+:16];
+  assign rel_entry = int'(rel_prod & ((16'd1 << ring_log2[rel_vno*4+:4]) - 16'd1));
 
   function automatic int entry_of(input int vno, input logic [31:0] addr);
     longint base;
@@ -100,6 +105,10 @@ module dbd_out_release_sva #(
         entry_written[v].delete();
       end
     end else begin
+      // A good release uses up the writes of its entry, so a later record released from the same
+      // entry without writing it again is caught.
+      if (good_release && entry_written[rel_vno].exists(rel_entry))
+        entry_written[rel_vno][rel_entry] = 1'b0;
       if (m_axi_bvalid && m_axi_bready && m_axi_bid < NV && open_addr[m_axi_bid].size() != 0) begin
         automatic int v = int'(m_axi_bid);
         automatic int k = entry_of(v, open_addr[v].pop_front());
@@ -124,11 +133,6 @@ module dbd_out_release_sva #(
       end
     end
   end
-
-  logic [15:0] rel_prod;
-  int rel_entry;
-  assign rel_prod  = ring_prod[rel_vno*16+:16];
-  assign rel_entry = int'(rel_prod & ((16'd1 << ring_log2[rel_vno*4+:4]) - 16'd1));
 
   // RELEASES
   // A release names a held record. A good release names the oldest held record of its VNO,

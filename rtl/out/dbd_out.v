@@ -289,6 +289,7 @@ module dbd_out (
   wire [  DBD_NVNO*OUT_STRIDE_W-1:0] ring_stride;
   wire [     DBD_NVNO*OUT_IDX_W-1:0] ring_cons;
   wire [     DBD_NVNO*OUT_IDX_W-1:0] ring_prod;
+  wire [     DBD_NVNO*OUT_IDX_W-1:0] ring_prod_next;
   wire [               DBD_NVNO-1:0] ring_room;
   wire [               DBD_NVNO-1:0] ring_halted;
   wire [               DBD_NVNO-1:0] vno_restart;
@@ -489,6 +490,7 @@ module dbd_out (
       .slot_valid      (slot_valid),
       .out_ring_avail  (out_ring_avail),
       .ring_prod       (ring_prod),
+      .ring_prod_next  (ring_prod_next),
       .ring_room       (ring_room)
   );
 
@@ -529,7 +531,7 @@ module dbd_out (
       .ring_base      (ring_base),
       .ring_log2      (ring_log2),
       .ring_stride    (ring_stride),
-      .ring_prod      (ring_prod),
+      .ring_prod_next (ring_prod_next),
       .ring_room      (ring_room),
       .ring_halted    (ring_halted),
       .slot_valid     (slot_valid),

@@ -35,7 +35,7 @@ module dbd_out_rec (
     ring_base,
     ring_log2,
     ring_stride,
-    ring_prod,
+    ring_prod_next,
     ring_room,
     ring_halted,
     slot_valid,
@@ -105,7 +105,7 @@ module dbd_out_rec (
   input wire [DBD_NVNO*(DBD_AXI_AW-6)-1:0] ring_base;
   input wire [DBD_NVNO*OUT_LOG2_W-1:0] ring_log2;
   input wire [DBD_NVNO*OUT_STRIDE_W-1:0] ring_stride;
-  input wire [DBD_NVNO*OUT_IDX_W-1:0] ring_prod;
+  input wire [DBD_NVNO*OUT_IDX_W-1:0] ring_prod_next;
   input wire [DBD_NVNO-1:0] ring_room;
   input wire [DBD_NVNO-1:0] ring_halted;
   input wire [DBD_NVNO*OUT_SLOTS-1:0] slot_valid;
@@ -334,7 +334,7 @@ module dbd_out_rec (
   localparam [31:0] BEAT_STEP = DBD_AXI_DW;
   wire [OUT_LOG2_W-1:0] bld_log2 = ring_log2[bld_index*LOG2_STEP+:OUT_LOG2_W];
   wire [OUT_IDX_W-1:0] index_mask = ({{(OUT_IDX_W - 1) {1'b0}}, 1'b1} << bld_log2) - 1'b1;
-  wire [OUT_IDX_W-1:0] start_seq = ring_prod[bld_index*IDX_STEP+:OUT_IDX_W] +
+  wire [OUT_IDX_W-1:0] start_seq = ring_prod_next[bld_index*IDX_STEP+:OUT_IDX_W] +
                                    {{(OUT_IDX_W - 1) {1'b0}}, slot_valid[bld_index*SLOT_STEP]};
   wire [OUT_IDX_W-1:0] record_index = start_seq & index_mask;
   wire unused_index_top = record_index[OUT_IDX_W-1];  // at most 2^15 entries

@@ -18,6 +18,7 @@ module dbd_out_ring (
     slot_valid,
     out_ring_avail,
     ring_prod,
+    ring_prod_next,
     ring_room
 );
 
@@ -46,6 +47,7 @@ module dbd_out_ring (
   // results
   output reg [DBD_NVNO-1:0] out_ring_avail;
   output wire [DBD_NVNO*OUT_IDX_W-1:0] ring_prod;
+  output wire [DBD_NVNO*OUT_IDX_W-1:0] ring_prod_next;
   output reg [DBD_NVNO-1:0] ring_room;
 
   integer                    i;
@@ -61,9 +63,28 @@ module dbd_out_ring (
     end
   endgenerate
 
+  // PRODUCER INDEX AFTER THIS CLOCK
+  // A good release empties its slot one clock before prod counts it. Record numbers and ring
+  // room add slots to this index, so a record started in that clock does not reuse the entry
+  // of the record just released.
+  reg [OUT_IDX_W-1:0] prod_next[0:DBD_NVNO-1];
+
+  always @(*) begin
+    for (i = 0; i < DBD_NVNO; i = i + 1) begin
+      prod_next[i] = prod[i] + {{(OUT_IDX_W - 1) {1'b0}},
+                                rel_evt_valid && rel_evt_ok && (rel_evt_vno == i[DBD_VNO_W-1:0])};
+    end
+  end
+
+  generate
+    for (gv = 0; gv < DBD_NVNO; gv = gv + 1) begin : g_prod_next
+      assign ring_prod_next[gv*OUT_IDX_W+:OUT_IDX_W] = prod_next[gv];
+    end
+  endgenerate
+
   // OCCUPANCY
   reg [OUT_IDX_W-1:0] filled;  // P - CONS
-  reg [OUT_IDX_W-1:0] started_filled;  // P + started - CONS
+  reg [OUT_IDX_W-1:0] started_filled;  // next P + started - CONS
   reg [OUT_IDX_W+1:0] claimed;
   reg [OUT_IDX_W+1:0] entries;
   reg [ DBD_NVNO-1:0] avail_next;
@@ -73,9 +94,9 @@ module dbd_out_ring (
     for (i = 0; i < DBD_NVNO; i = i + 1) begin
       entries = {{(OUT_IDX_W + 1) {1'b0}}, 1'b1} << ring_log2[i*OUT_LOG2_W+:OUT_LOG2_W];
       filled = prod[i] - ring_cons[i*OUT_IDX_W+:OUT_IDX_W];
-      started_filled = filled + {{(OUT_IDX_W - 2) {1'b0}},
-                                 {1'b0, slot_valid[i*OUT_SLOTS]} +
-                                 {1'b0, slot_valid[i*OUT_SLOTS+1]}};
+      started_filled = prod_next[i] - ring_cons[i*OUT_IDX_W+:OUT_IDX_W] +
+                       {{(OUT_IDX_W - 2) {1'b0}},
+                        {1'b0, slot_valid[i*OUT_SLOTS]} + {1'b0, slot_valid[i*OUT_SLOTS+1]}};
       claimed = {2'b00, filled} + {{(OUT_IDX_W + 2 - OUT_RCOUNT_W) {1'b0}}, reserved[i]} +
                 {{(OUT_IDX_W + 2 - OUT_RCOUNT_W) {1'b0}}, accepted[i]};
       avail_next[i] = cfg_vno_en[i] && !ring_halted[i] && (claimed < entries);
@@ -104,9 +125,7 @@ module dbd_out_ring (
         accepted[i] <= accepted[i] +
                        {{(OUT_RCOUNT_W - 1) {1'b0}}, accept_valid && (accept_vno == i[DBD_VNO_W-1:0])} -
                        {{(OUT_RCOUNT_W - 1) {1'b0}}, rel_evt_valid && (rel_evt_vno == i[DBD_VNO_W-1:0])};
-        if (rel_evt_valid && rel_evt_ok && (rel_evt_vno == i[DBD_VNO_W-1:0])) begin
-          prod[i] <= prod[i] + 1'b1;
-        end
+        prod[i] <= prod_next[i];
       end
     end
   end

@@ -798,6 +798,55 @@ module tb_out;
     wait_released(rel_base + 4);
   endtask
 
+  // Two records released in consecutive clocks with a third queued behind them. The third one
+  // starts while the producer index still has to count the second release, and must still land
+  // in the entry after it. Each gap puts the second response that many clocks later.
+  task automatic t_release_race();
+    int d;
+    int n0;
+    int first_bursts;
+    int both_bursts;
+    $display("test back-to-back releases with a record queued");
+    for (int gap = 0; gap < 4; gap++) begin
+      wr(vreg(5, 8'h24), exp_prod[5]);
+      b_pct = 0;
+      tick(5);
+      n0 = released.size();
+      reserve(5);
+      reserve(5);
+      reserve(5);
+      send_record(5, 80, d);
+      tick(600);
+      first_bursts = b_pending[5].size();
+      send_record(5, 8, d);
+      tick(300);
+      both_bursts = b_pending[5].size();
+      send_record(5, 18, d);
+      tick(20);
+      if (first_bursts < 6 || both_bursts != first_bursts + 1)
+        fail($sformatf("record bursts %0d and %0d before the responses", first_bursts, both_bursts));
+      if (released.size() != n0) fail("record released before its responses");
+      // responses of the first two records, back to back apart from the gap
+      for (int k = 0; k < both_bursts; k++) begin
+        if (k == first_bursts && gap != 0) begin
+          m_axi_bvalid = 1'b0;
+          tick(gap);
+        end
+        m_axi_bvalid = 1'b1;
+        m_axi_bid = 3'd5;
+        m_axi_bresp = b_pending[5].pop_front();
+        if (!m_axi_bready) fail("BREADY low");
+        tick();
+        outstanding_b--;
+      end
+      m_axi_bvalid = 1'b0;
+      b_pct = 50;
+      wait_released(n0 + 3);
+    end
+    tick(10);
+    rd_check(vreg(5, 8'h20), exp_prod[5]);
+  endtask
+
   task automatic t_axi_stop();
     int d;
     int n0;
@@ -922,6 +971,7 @@ module tb_out;
       t_records();
       t_ring_full();
       t_bus_error();
+      t_release_race();
       t_axi_stop();
     end
     tick(20);
