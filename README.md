@@ -206,7 +206,7 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 - At 0.95 of the estimator range the frequency estimate wraps to the other end of the range in 29 of 6,000 trials (0.5%) at Es/N0 = 3 dB, which dominates the RMS error there (17.5 dB above the bound; 2.7 dB without the wrapped bursts). This is a property of the estimator, not of its widths.
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. Each disables three slow carriers with a burst in flight, two in the payload (END ABORT, counted as overrun) and one before the PRE run ('carrier disabled'), and enables them again. After its enable such a carrier carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. Preambles of the slow carriers are placed to end just ahead of headers of the carrier with the small region, so those bursts wait for the estimator and overrun after admission. The model gives these overruns as possible, not sure, and the check fails a run with fewer than 3 of them or fewer than 3 bursts ended by a disable.
-- `random_gale` and `random_squall` fail and are marked known in `dv/tests.txt`. They are `random_north_sea` and `random_monsoon` with a crowded header in every superframe and the carrier disables two superframes apart from superframe 12. In `random_squall` the bound assertion `a_fill_settles` of det fails at clock 860,825, two clocks after the CAR_CTRL write that disables carrier 4 during the payload of its burst. The det note gives END ABORT for that burst and no other effect. In `random_gale` the release assertion `a_good_written` of out fails at clock 563,258. VNO 3 had its responses held for 76,800 clocks, with one 16-beat burst to ring entry 5 (0x10300dc0) issued at clock 542,336. After the stall it issued five more bursts to the same entry, from 0x10300dc0 up to the 4 KB boundary, and the assertion fires one clock after the last of their responses. Neither cause has been found, and both runs stop at the assertion, so the check after simulation does not run.
+- `random_squall` fails and is marked known in `dv/tests.txt`. It is `random_monsoon` with a crowded header in every superframe and the carrier disables two superframes apart from superframe 12. The bound assertion `a_fill_settles` of det fails at clock 860,825, two clocks after the CAR_CTRL write that disables carrier 4 during the payload of its burst. The det note gives END ABORT for that burst and no other effect. The cause has not been found, and the run stops at the assertion, so the check after simulation does not run.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The det unit seed `catch_up` must reach 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - Test gaps: `target_throughput` does not require the records to pass their CRC, the decoding loss is measured for one code (rate 1/2, N = 1,536), interrupts are checked at top level by the random scenarios only, and no directed top-level test predicts an exact count of quota drops. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
