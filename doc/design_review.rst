@@ -285,3 +285,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - The buffer answers a refill of a disabled carrier as an overrun. The context already puts the disable first, so the burst ends as 'carrier disabled' in Collect and with END ABORT in its payload, and the pending word is released.
      - det unit seed ``disable_in_collect`` (fails before the fix); top-level ``random_squall``; checker property ``a_fill_settles``
+   * - DR-55
+     - A good release emptied its record slot in out one clock before RING_PROD counted it. A record of the same VNO numbered in that clock got RING_PROD plus the occupied slots, one too low, so it was written into the ring entry and with the SEQ of the record just released, overwriting it, and was later released against an entry it had not written. In ``random_gale`` the two records of VNO 3 held by a response stall were released in consecutive clocks with a third queued, and ``a_good_written`` failed at clock 563,258.
+     - serious
+     - The record number and the ring room use the producer index of the next clock, which includes a good release in the same clock, so a new record's number is RING_PROD plus the records started and not released. The release checker clears an entry's written flag at every good release, so a release from an entry that was not written again fails.
+     - ``unit out`` seeds ``calm_sea`` and ``stormy_night`` (two records answered back to back with a third queued, fail before the fix); top-level ``random_gale`` with its check; checker property ``a_good_written``
