@@ -461,6 +461,8 @@ A row below names a write "in the clock" of an event when the event falls in tha
      - the window is dropped once, as 'carrier disabled'
    * - carrier enable in the clock a window of the carrier reaches det
      - the window is dropped as 'carrier disabled'
+   * - carrier disable in the clock det picks a buffer refill for a burst of the carrier
+     - the refill is answered as overwritten, so the burst ends as 'carrier disabled' before its preamble is read and with END ABORT in its payload, and the next enable starts a carrier that can run bursts
 
 .. include:: parts/regs_mf.rst
 
