@@ -31,7 +31,9 @@ Number formats
      - 1
 
 We chose the widths and the offset by simulating the rate-1/2 N = 1536 default code on QPSK and AWGN against floating-point layered belief propagation at the same iteration cap.
-With the LLR step of the demapper, the loss at 1% block error rate was under 0.1 dB. An offset of 2 was no better than 1, and 6 message magnitude bits were worse than 5 at high Es/N0.
+With the LLR step of the demapper, the loss at 1% block error rate was under 0.1 dB for that code. An offset of 2 was no better than 1, and 6 message magnitude bits were worse than 5 at high Es/N0.
+Measured over all ten default codes, the loss is 0.03 to 0.17 dB except for rate 1/3 at N = 6144, which loses 0.29 dB.
+That loss comes from the offset min-sum update at the low check degree of rate 1/3, because floating-point belief propagation on the same 6-bit LLRs decodes as well as on exact ones.
 
 Sequential decoder
 ~~~~~~~~~~~~~~~~~~

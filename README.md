@@ -67,7 +67,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 | `make coverage` | the line, branch and cover-point counts of the last `make test`, merged into `build/coverage/report.txt` (the tests run again first when the sources changed since) |
 | `make formal` | SymbiYosys proofs of the scheduler and output units (`doc/formal.rst`) |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test |
-| `make model` | the frequency and decoding targets on the model (outside CI, about 8 minutes) |
+| `make model` | the frequency target and the decoding loss of the ten default codes on the model; fails on a code that loses more than 0.25 dB or has no bracketed crossing (outside CI, about 35 minutes on 2 workers) |
 | `make synth` | Yosys and OpenSTA per unit against the port budgets, then the whole block linked from the unit netlists and timed, at the slow corner (outside CI, about 80 minutes) |
 | `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
 | `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model (outside CI) |
@@ -99,7 +99,7 @@ Every figure names the target that produced it. The CI targets were run on clean
 | | `make test` (`top target_isolation_no_loss`) | B's 96 records all kept with every CRC passing beside A at 104% of the decoder; 224 A records at the cap, each bit-exact to the model |
 | | `make test` (`backend isolation`) | B lost nothing; worst window share A 1.026, B 0.974 over 431 windows with both backlogged |
 | Frequency: RMS error within 1.5 dB of the modified Cramer-Rao bound (L0 = 64, Es/N0 = 3 dB, offsets over 0.8 of the range) | `make test` (`dv/model/measure_freq.py`) | 0.94 dB above the bound, on the fixed-point model that the lre unit tests hold bit-exact to the RTL |
-| Decoding: at most 0.25 dB from floating-point belief propagation at 1% block error rate | `make model` (`dv/model/measure_ldpc.py`) | fixed point 1.81 dB, floating point 1.75 dB, loss 0.07 dB (rate 1/2, N = 1,536) |
+| Decoding: at most 0.25 dB from floating-point belief propagation at 1% block error rate | `make model` (`dv/model/measure_ldpc.py`) | met by 9 of the 10 default codes (loss 0.03 to 0.17 dB); not met by rate 1/3 at N = 6,144, which loses 0.29 dB (table below) |
 | Es/N0 estimate: bias within +/-0.25 dB and spread at most 1.25 times the Cramer-Rao bound, 0 to 15 dB, QPSK, 8PSK and 16APSK, N = 1,536 and 6,144, L0 = 32 and 96 | `make test` (`dv/model/measure_esno.py`) | met at all 72 points: bias -0.07 to +0.12 dB; spread 0.93 to 1.23 times the Cramer-Rao bound (200 bursts a point, table below) |
 
 The Es/N0 estimate was measured on the fixed-point lre and trk stages of the model (the block-power estimate of the tracking note), which their unit tests hold bit-exact to the RTL, from an ideal front end (symbol-spaced samples with white Gaussian noise, a random phase and a frequency offset within half of the lre range). Each row covers 0, 3, 6, 9, 12 and 15 dB with 200 bursts at every point, so each spread is known to about 5%. Bursts with a wrongly decoded header are left out and drawn again (2 to 5 at 0 dB with L0 = 32, none elsewhere).
@@ -118,6 +118,21 @@ The Es/N0 estimate was measured on the fixed-point lre and trk stages of the mod
 | 16APSK | 1,536 | 96 | 152 | -0.05 to +0.02 | 1.00 to 1.12 | 6 of 6 |
 | 16APSK | 6,144 | 32 | 160 | -0.02 to +0.12 | 1.03 to 1.10 | 6 of 6 |
 | 16APSK | 6,144 | 96 | 224 | -0.02 to +0.07 | 0.93 to 1.18 | 6 of 6 |
+
+The decoding loss compares the fixed-point decoder model, which the ldpc unit tests hold bit-exact to the RTL, with floating-point belief propagation at the same cap of 20 iterations, on QPSK and AWGN with the demapper's 6-bit LLRs for the fixed point and exact LLRs for the float. Each decoder's crossing is bracketed on a 0.05 dB grid with at least 100 block errors above 1% and 50 below, and interpolated in log BLER, so its standard deviation is at most 0.020 dB. The run took 30 minutes on 2 workers.
+
+| Code | Es/N0 fixed (dB) | Es/N0 float (dB) | Loss (dB) | Fixed point, frames/errors at Es/N0 (dB) | Float BP, frames/errors at Es/N0 (dB) |
+|---|---|---|---|---|---|
+| n1536_r1_3 | -0.20 | -0.37 | 0.17 | 6,200/100 at -0.25, 10,000/99 at -0.20 | 7,500/100 at -0.40, 6,000/50 at -0.35 |
+| n1536_r1_2 | 1.82 | 1.77 | 0.05 | 9,200/107 at 1.80, 6,800/52 at 1.85 | 8,000/101 at 1.75, 6,600/50 at 1.80 |
+| n1536_r2_3 | 3.84 | 3.79 | 0.05 | 8,700/105 at 3.80, 5,500/51 at 3.85 | 7,000/104 at 3.75, 5,900/51 at 3.80 |
+| n1536_r3_4 | 4.84 | 4.81 | 0.03 | 6,400/102 at 4.80, 6,700/58 at 4.85 | 9,200/100 at 4.80, 8,200/52 at 4.85 |
+| n1536_r5_6 | 5.98 | 5.90 | 0.08 | 9,100/107 at 5.95, 6,000/52 at 6.00 | 6,900/103 at 5.85, 9,000/88 at 5.90 |
+| n6144_r1_3 | -0.47 | -0.76 | 0.29 | 6,200/103 at -0.50, 6,800/50 at -0.45 | 6,200/100 at -0.80, 5,900/51 at -0.75 |
+| n6144_r1_2 | 1.52 | 1.37 | 0.15 | 7,600/100 at 1.50, 7,800/51 at 1.55 | 8,300/102 at 1.35, 6,800/52 at 1.40 |
+| n6144_r2_3 | 3.56 | 3.43 | 0.13 | 9,400/100 at 3.55, 7,300/50 at 3.60 | 7,900/100 at 3.40, 6,200/50 at 3.45 |
+| n6144_r3_4 | 4.48 | 4.43 | 0.05 | 6,500/100 at 4.45, 6,600/51 at 4.50 | 7,400/101 at 4.40, 6,200/50 at 4.45 |
+| n6144_r5_6 | 5.62 | 5.55 | 0.08 | 7,900/100 at 5.60, 6,600/51 at 5.65 | 4,800/100 at 5.50, 5,300/51 at 5.55 |
 
 Other measured figures:
 
