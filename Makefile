@@ -61,11 +61,15 @@ mutants:
 
 # SYNTHESIS AND TIMING
 # Every unit, then the whole block linked from the unit netlists, at the slow corner.
-# SYNTH_UNITS=top rebuilds only the block from the last unit netlists.
+# SYNTH_UNITS=top rebuilds only the block from the last unit netlists. The block step runs under
+# an address-space limit of SYNTH_BLOCK_MEM_GB, and SYNTH_BLOCK=models times only the paths between
+# units, against the unit timing models.
 SYNTH_UNITS ?=
 SYNTH_JOBS ?= 3
+SYNTH_BLOCK ?= full
+SYNTH_BLOCK_MEM_GB ?= 18
 synth:
-	SYNTH_JOBS=$(SYNTH_JOBS) scripts/synth.sh $(SYNTH_UNITS)
+	SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_BLOCK=$(SYNTH_BLOCK) SYNTH_BLOCK_MEM_GB=$(SYNTH_BLOCK_MEM_GB) scripts/synth.sh $(SYNTH_UNITS)
 
 # LAYOUT (outside CI)
 # One unit per run through the OpenROAD flow, in build/pnr/$(UNIT).

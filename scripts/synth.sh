@@ -175,6 +175,10 @@ synth_block() {
     return
   fi
   grep '^MODELS_' "$out/models.log" | sed 's/^/top /' >"$out/models.txt"
+  if [ "${SYNTH_BLOCK:-full}" = models ]; then
+    cp "$out/models.txt" "$out/summary.txt"
+    return
+  fi
 
   export SYNTH_NETLISTS="$netlists $out/netlist.v" SYNTH_UNIT_INSTANCES=$instances
   repair_and_time top "$out"
