@@ -142,24 +142,29 @@ Other measured figures:
 | lre estimate at L0 = 96, and replay wait under a full symbol stream | `make test` (`unit lre full_stream`) | 580 clocks (budget 600); replay wait at most 193 clocks, queue peak 193 of 256 |
 | Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers | `COVERAGE=0 scripts/run_top.sh random_north_sea` and `random_monsoon` | 190 and 185 bursts, 144 and 130 bit-exact records, every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), 3 and 4 bursts overrun after admission. Longest decoder wait 747 and 60 clocks |
 
-Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. btp, dmp, ldpc and out were synthesized on this revision (ldpc after DR-48). ddc, hdr and sch have not changed since the earlier run. det (DR-46 and its module split), mf, lre and trk (module splits that add no register) were not synthesized again, and their rows and the block column are from the earlier run. A unit is timed against its port budgets (30% of the period on each side). The block is linked from the unit netlists, so a path between units is timed through the top level. Hold is before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative there.
+Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. Every unit was synthesized from this revision's sources (`make synth` refuses a unit netlist older than its sources). A unit is timed against its port budgets (30% of the period on each side). The block was timed in two ways:
 
-| Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in block (ns) | Hold (ns) |
+- The whole block, linked from the unit netlists, with every path between units through the top-level wiring. This step ran alone on the machine under the 18 GB limit of `SYNTH_BLOCK_MEM_GB` (peak 12.8 GB, 21 minutes), on this revision before the det and out fixes of DR-54 and DR-55. Its column gives the worst path ending in each unit.
+- On this revision, every path between units against the OpenSTA timing models of the eleven unit netlists (`make synth SYNTH_UNITS=top SYNTH_BLOCK=models`), because the whole block could not run again while the layouts held the machine. The worst path between units is hdr's `hdr_code_pend` into ldpc with +3.65 ns. Paths inside a unit are in that unit's own run, so the block's worst setup slack on this revision is det's +0.68 ns.
+
+Hold is timed before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative. The register copies for fan-out were not reviewed against these figures.
+
+| Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in the whole block before DR-54 and DR-55 (ns) | Hold (ns) |
 |---|---|---|---|---|---|---|---|
-| ddc | 654,959 | 0 | 7.92 | 0 | +4.03 | +4.26 | +0.24 |
-| mf | 298,576 | 0 | 3.56 | 0 | +1.73 | +1.73 | +0.24 |
-| btp | 17,005 | 1 | 0.28 | 0.49 | +1.96 | +2.65 | -0.78 |
-| det | 400,014 | 3 | 4.94 | 1.25 | +0.73 | +0.73 | -0.81 |
-| lre | 187,794 | 2 | 2.28 | 0.19 | +1.55 | +1.55 | -0.73 |
-| hdr | 22,203 | 1 | 0.39 | 0.10 | +2.27 | +6.20 | -0.76 |
-| trk | 187,888 | 2 | 2.38 | 0.53 | +0.45 | +0.45 | -0.65 |
-| dmp | 147,895 | 0 | 1.63 | 0 | +3.14 | +3.41 | +0.24 |
-| sch | 90,670 | 12 | 1.40 | 3.53 | +0.03 | +1.45 | -0.79 |
-| ldpc | 155,486 | 74 | 1.93 | 5.39 | +1.33 | +0.51 | -0.76 |
-| out | 118,332 | 7 | 1.67 | 0.67 | +1.55 | +1.55 | -0.76 |
-| block | 2,280,691 | 102 | 28.35 | 12.15 | | +0.45 | -0.81 |
+| ddc | 667,192 | 0 | 7.85 | 0 | +4.18 | +5.06 | +0.24 |
+| mf | 308,194 | 0 | 3.70 | 0 | +3.98 | +4.00 | +0.24 |
+| btp | 19,127 | 1 | 0.31 | 0.49 | +2.66 | +2.66 | -0.78 |
+| det | 412,764 | 3 | 4.87 | 1.25 | +0.68 | +0.28 (before DR-54) | -0.81 |
+| lre | 193,201 | 2 | 2.35 | 0.19 | +1.18 | +1.18 | -0.73 |
+| hdr | 25,311 | 1 | 0.43 | 0.10 | +3.48 | +5.82 | -0.76 |
+| trk | 234,987 | 2 | 2.92 | 0.53 | +2.01 | +4.24 | -0.59 |
+| dmp | 151,138 | 0 | 1.68 | 0 | +3.17 | +4.65 | +0.24 |
+| sch | 94,014 | 12 | 1.38 | 3.53 | +1.47 | +2.74 | -0.79 |
+| ldpc | 160,951 | 74 | 1.99 | 5.39 | +1.57 | +1.57 | -0.76 |
+| out | 124,057 | 7 | 1.65 | 0.67 | +2.74 | +2.63 (before DR-55) | -0.76 |
+| block | 2,406,029 | 102 | 29.22 | 12.15 | | +0.28, no failing endpoint | -0.81 |
 
-In the earlier run the block had no failing endpoint (total negative slack 0). Its worst path was inside trk (`u_rd.job_car` to `psum_lo`, now in `u_rd.u_burst`). The reports keep the ten worst paths per unit and all of them lay inside a unit, so every path between two units had at least the +0.45 ns of the unit where it ends. The block step of this revision was killed twice by the out-of-memory killer, at 11.0 and 12.1 GB, while 14 layouts shared the machine, so the block timing of this revision is not known. It wrote the area only: 2,280,920 cells and 102 macros.
+Between units on this revision, against the unit models: setup +3.65 ns, hold -0.58 ns before hold repair (`u_out/cfg_wdata` into btp). trk grew from 187,128 to 234,987 cells with the block-power Es/N0 estimate of DR-53 (its wide products). The unit times of `make synth` on this machine were 29 minutes of Yosys for ddc, under 10 for every other unit, and 21 minutes for the whole block.
 
 ### Place and route
 
