@@ -92,13 +92,8 @@ LAYOUT_LIST_det_gardner = det
 LAYOUT_LIST_det_buf = det
 LAYOUT_LIST_det_winq = det
 
-# ddc holds 8 identical slots, and one slot with 2 of its 7 stages is still 40,050 cells, so
-# the mixer and the halfband engine of one slot are laid out alone, the engine with 2 stages.
-LAYOUT_LIST_ddc_mixer = ddc
-LAYOUT_LIST_ddc_hb = ddc
-LAYOUT_DEFINES_ddc_hb = -D DBD_LAYOUT_DDC_NSTAGE=2
-# The ddc top itself, with its strobe counter, runs with one slot whose engine has one stage
-# (35,816 cells).
+# ddc holds 8 identical slots, and one slot with 2 of its 7 stages is 40,050 cells, so the unit
+# runs whole with one slot whose engine has one stage (35,816 cells).
 LAYOUT_DEFINES_ddc = -D DBD_LAYOUT_NCAR=1 -D DBD_LAYOUT_DDC_NSTAGE=1
 
 # mf is 217,273 cells even at 2 carriers, nearly all in the multipliers of its shared engines,

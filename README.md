@@ -175,7 +175,7 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | Unit | Layout runs | Why they represent the full size |
 |---|---|---|
 | hdr, btp | whole unit | under 40,000 cells |
-| ddc | `ddc`, the unit top with 1 of its 8 slots and 1 of 7 halfband stages; `ddc_hb`, the halfband engine of one slot with 2 stages; `ddc_mixer`, the mixer of one slot | The 8 slots are identical. Each stage keeps its tap store and lane copies and the engine its full width. The 7-way stage read select becomes 2-way, and the ADC bus and strobe reach 1 mixer instead of 8, so their full-size timing is from `make synth`. |
+| ddc | `ddc`, the whole unit with 1 of its 8 slots and 1 of its 7 halfband stages | The 8 slots are identical, and the slot keeps its mixer, its halfband engine at full width and a stage with its tap store and lane copies. The 7-way stage read select becomes 1-way, and the ADC bus and strobe reach 1 mixer instead of 8, so their full-size timing is from `make synth`. |
 | mf | `mf_ctl` (calendar, input FIFOs, Farrow phase, sample history, stage tags, output counts) at 6 of 8 carriers; `mf_farrow`, one Farrow component; `mf_rrc`, 2 carriers and 9 taps | `dbd_mf` holds only connections. Every per-carrier FIFO and register set of `mf_ctl` is the full-size one and the carrier index keeps its 3 bits (37,665 cells at 8 carriers). The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete. |
 | det | `det_taps` (the correlator's tap array, 15 of 95 taps), `det_metric`, `det_acq`, `det_regs`, `det_sym`, `det_samp`, `det_ctx`, `det_gardner`, `det_buf`, `det_winq` at full size, and `det_interp` (on-time point only) | The unit top holds only instances and wires. Every tap is the same delay pair, term select and adder input, and both adder levels keep their groups of 4. At 15 taps the final sum adds 1 group instead of 6, and the leaving-tap select of the power window has 16 inputs instead of 96, so their full-size timing is from `make synth`. The correlator's own pipeline control (input register, valid, last and offset delays, output register) is in no run and is timed by `make synth` only. The interpolator's mid-point is the same circuit as its on-time point. |
 | lre | `lre_buf` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries; `lre_corr` at 4 of 8 lanes; `lre_ctrl`, `lre_weigh`, `lre_phase`, `lre_derot` at full size | The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth); at 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by `make synth`. The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8. |
