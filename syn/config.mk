@@ -59,6 +59,12 @@ export ABC_AREA = $(if $(filter $(UNIT),$(ABC_AREA_UNITS)),1,0)
 # ldpc: the 64 lanes and their rotators are the bulk, so 8 lanes (two lane groups) with the full code limits.
 LAYOUT_DEFINES_ldpc = -D DBD_LAYOUT_LDPC_LANES=8
 
+# The global router stopped on ldpc with GRT-0183 (heap underflow in 3D maze routing) while it
+# rerouted after the repair that follows global routing, so ldpc skips that repair. Its clock-tree
+# result had +0.61 ns, and the layout check times the final wires at both corners.
+SKIP_INCREMENTAL_REPAIR_UNITS = ldpc
+export SKIP_INCREMENTAL_REPAIR = $(if $(filter $(UNIT),$(SKIP_INCREMENTAL_REPAIR_UNITS)),1,0)
+
 # out: per-VNO rings, statistics and registers are the bulk, so two VNOs and two carriers.
 LAYOUT_DEFINES_out = -D DBD_LAYOUT_NVNO=2 -D DBD_LAYOUT_NCAR=2
 
