@@ -68,7 +68,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 | `make formal` | SymbiYosys proofs of the scheduler and output units (`doc/formal.rst`) |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | the frequency target and the decoding loss of the ten default codes on the model; fails on a code that loses more than 0.25 dB or has no bracketed crossing (outside CI, about 35 minutes on 2 workers) |
-| `make synth` | Yosys and OpenSTA per unit against the port budgets, then the whole block linked from the unit netlists and timed, at the slow corner (outside CI, about 80 minutes) |
+| `make synth` | Yosys and OpenSTA per unit against the port budgets, each unit also written as an OpenSTA timing model; then the block: every path between units against the unit models, and the whole block linked from the unit netlists, repaired and timed under an address-space limit (`SYNTH_BLOCK_MEM_GB`, 18 GB); refuses a unit netlist older than its sources; slow corner (outside CI, about an hour on 3 jobs; `SYNTH_UNITS=top` redoes the block only, `SYNTH_BLOCK=models` its model step only) |
 | `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
 | `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model (outside CI) |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit from `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
