@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Not met: of the layout runs only det_regs has finished `make pnr`, `one_carrier_qpsk` has not run on the whole-block netlist, and the block timing of this revision is not known because the block step of `make synth` ran out of memory (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path. Not met: the layout runs of `make pnr` have not all finished, the synthesized netlist has not run `one_carrier_qpsk` nor the reset check from X on this revision, and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
 
 ## Features that work today
 
