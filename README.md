@@ -140,7 +140,8 @@ Other measured figures:
 |---|---|---|
 | AXI W beats per clock inside bursts, every channel ready | `make test` (`unit out line_rate`) | 1.00 (0.60 before the read-ahead); 0.63 over a run of records |
 | lre estimate at L0 = 96, and replay wait under a full symbol stream | `make test` (`unit lre full_stream`) | 580 clocks (budget 600); replay wait at most 193 clocks, queue peak 193 of 256 |
-| Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers | `COVERAGE=0 scripts/run_top.sh random_north_sea` and `random_monsoon` | 190 and 185 bursts, 144 and 130 bit-exact records, every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), 3 and 4 bursts overrun after admission. Longest decoder wait 747 and 60 clocks |
+| Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers | `COVERAGE=0 scripts/run_top.sh random_north_sea` and `random_monsoon` | 190 and 185 bursts, 144 and 130 bit-exact records, every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), 3 and 4 bursts overrun after admission. Longest decoder wait 749 and 60 clocks |
+| Random traffic with a crowded header in every superframe and carrier disables two superframes apart | `make test` (`top random_gale`, `top random_squall`) | 195 and 188 bursts, 145 and 125 bit-exact records, every other burst ends in an allowed drop (6 and 7 overruns after admission, 1 and 2 flushed). Longest decoder wait 271 and 133 clocks. These two seeds found DR-54 and DR-55 |
 
 Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. Every unit was synthesized from this revision's sources (`make synth` refuses a unit netlist older than its sources). A unit is timed against its port budgets (30% of the period on each side). The block was timed in two ways:
 
