@@ -76,15 +76,15 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Results
 
-Every figure names the target that produced it. The CI targets were run on clean clones of this work (lint, elab, test and coverage by `.ci/run`, formal and mutants by their own targets), and synthesis, layout and the gate-level checks on copies of the sources, all on the eight-core development machine while it was shared by several jobs.
+Every figure names the target that produced it. The CI targets were run by `.ci/run` on a clean clone of this revision, held to two cores with `taskset -c 0,1` while layout runs used the other six. Synthesis and layout ran on copies of the sources on the same eight-core machine. The commits after that clone change documents and the layout configuration only.
 
 | Check | Target | Result |
 |---|---|---|
-| Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists |
-| Elaboration | `make elab` | no latch, loop, undriven or multiply driven net |
-| Tests | `make test` | every entry of `dv/tests.txt` (unit, back-end, `meet_*`, 28 top-level and 3 model tests, 129 runs) passes on a clean clone of this revision; `dv/model/measure_esno.py` was added later and, with the block-power estimate, run on its own and passes |
-| Line and branch coverage of the RTL | `make coverage` | 98.9% of lines, 98.5% of branches; 23 of 24 cover points hit; `cp_dr16_window_ahead_of_marker` had no hit there. The scenario `window_ahead_of_marker`, added since, hits it 3 times in its own coverage build (`COVERAGE=1 scripts/run_top.sh window_ahead_of_marker`), so it is no longer a listed hole |
-| Formal | `make formal` | 10 SymbiYosys tasks pass in 875 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks (`doc/formal.rst`) |
+| Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists (44 s) |
+| Elaboration | `make elab` | no latch, loop, undriven or multiply driven net (42 s) |
+| Tests | `make test` | all 143 entries of `dv/tests.txt` pass (103 unit and back-end runs with the `meet_*` benches, 36 top-level scenarios, 4 model scripts), none marked known (4,009 s on 2 cores) |
+| Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.2% of branches, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit, `dv/cover_holes.txt` lists none |
+| Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (590 s) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
 | Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB |
@@ -218,19 +218,20 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 
 ## Known issues
 
-- Layout: of the runs of this revision only det_regs has finished `make pnr`, so the release checks are not met. The runs in the table under Place and route were stopped in routing or earlier when time ran out, on a machine shared by up to 14 layouts at once. Found and left open: hdr has -0.01 ns after global routing on the combinational path from the `cfg_hdr_dmax` input to the `hdr_code_pend` output, which gets only the 40% of the period that the two port budgets leave (+6.20 ns inside the block). btp has -0.14 ns after global routing from the `cfg_car_cps` input into the due-time product, through a chain of 11 buffers that the flow's repair left in the path. trk_store has -0.47 ns from the symbol store macro (7.48 ns from its clock) through the bypass mux to the `store_rdata` output, which inside trk goes straight into flops of trk_rd and trk_rot, so the sub-unit boundary leaves it only the port budget. ldpc was stopped at -0.47 ns after clock-tree synthesis and must run again after DR-48. det_sym stopped in clock-tree synthesis, because hold repair of its SRAM macro's data inputs reached the flow's limit on inserted buffers, which is a share of the instance count and small for a run of 600 cells around one macro. The det correlator's own pipeline control is in no run.
-- Gate level: `one_carrier_qpsk` has not run on the whole-block netlist. A flat Verilator build of the block needs more than 9 GB, so `make gl_test` now builds one library per unit, about two CPU hours in all, and only the hdr and btp libraries were built. The link and run of the libraries on the real block have not been exercised. With a unit netlist in the RTL top the test passed only on the hdr and btp netlists of the earlier run. The whole block passes `make gl_reset` without its buffers only; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
-- Timing: the block step of `make synth` needs more than 12 GB and was killed twice by the out-of-memory killer on the shared machine, so the block timing of this revision is not known, and the step has no memory limit of its own. det, mf, lre and trk were not synthesized again after their module splits and DR-46. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. sch's unit margin is +0.03 ns (the `dmp_end_desc` input to the pending-descriptor pick) and small RTL edits move unrelated paths by up to about 0.8 ns in this flow. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
+- Layout: LAYOUT_SUMMARY
+- Gate level: neither check ran on this revision, because each needs more than 9 GB and hours of one core, which the layout runs did not leave free. `one_carrier_qpsk` has never run on the whole-block netlist: a flat Verilator build needs more than 9 GB, so `make gl_test` builds one library per unit (about two CPU hours in all), of which only hdr and btp were built, and the link and run of the libraries have not been exercised. The reset check from X (`make gl_reset`) passed on the whole block of an earlier revision without its buffers; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
+- Timing: the whole-block step of `make synth` ran on this revision before DR-54 and DR-55, and the final figures of det and out are their unit runs with the paths between units against the unit models. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
+- Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
+- det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run, and at 4 carriers the `trk_rd_sched` run keeps a 3-bit carrier index that can point past its arrays.
-- The register copies for fan-out (always blocks under `(* keep *)`) have not yet been reviewed against the block-level timing, so copies that the block does not need are still in the RTL.
-- Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, and several units replicate control registers for fan-out.
+- The register copies for fan-out (always blocks under `(* keep *)`) have not been reviewed against the block-level timing, so copies that the block does not need are still in the RTL, and synthesis may merge copies that have the same data, enable and reset (DR-52).
+- Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, several units replicate control registers for fan-out, and the block-power Es/N0 estimate added about 48,000 cells of wide products to trk, where the block-power sum rides the CORDIC tag through stages that only the header estimate needs.
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
 - At 0.95 of the estimator range the frequency estimate wraps to the other end of the range in 29 of 6,000 trials (0.5%) at Es/N0 = 3 dB, which dominates the RMS error there (17.5 dB above the bound; 2.7 dB without the wrapped bursts). This is a property of the estimator, not of its widths.
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
-- The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. Each disables three slow carriers with a burst in flight, two in the payload (END ABORT, counted as overrun) and one before the PRE run ('carrier disabled'), and enables them again. After its enable such a carrier carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. Preambles of the slow carriers are placed to end just ahead of headers of the carrier with the small region, so those bursts wait for the estimator and overrun after admission. The model gives these overruns as possible, not sure, and the check fails a run with fewer than 3 of them or fewer than 3 bursts ended by a disable.
-- The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The det unit seed `catch_up` must reach 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
-- Test gaps: `target_throughput` does not require the records to pass their CRC, and the top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`) find the clock in which RECORD sets from the `irq` port, so they rest on the specified one-clock delay from status to line, and sweep RECORD only, not DROP or BUS_ERROR. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. The model gives the overruns after admission as possible, not sure, and `random_north_sea` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
+- The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
+- Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`) find the clock in which RECORD sets from the `irq` port, so they rest on the specified one-clock delay from status to line, and they sweep RECORD only, not DROP or BUS_ERROR. The unit checkers' cover points, such as `c_loop_depth_max`, are counted in each run's data but `make coverage` lists only the cover points of the top. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
-- The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. It sums block powers, and every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each. The top-level ship-motion scenarios were not run again after the change of estimator.
+- The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
-- CI on this machine, on clean clones of this revision with most layout runs paused: lint 92 s, elab 54 s, test 1,527 s, coverage 13 s, formal 875 s and mutants 590 s, the last two in clones of their own at the same time.
