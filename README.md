@@ -87,7 +87,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (590 s) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
-| Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB |
+| Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass on an earlier revision, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB; not run on this revision |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
 | Gate level, `one_carrier_qpsk`, whole block without buffers (1,057,684 instances) | `make gl_test GL_BUFFERS=0` | not finished. A flat Verilator build ran out of 9 GB, so the script now builds one Verilator library per unit; the hdr and btp libraries were built (380 s and 486 s, 0.43 GB each), the other nine, the testbench build and the run were not reached |
 
