@@ -33,9 +33,9 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Features that work today
 
-- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (34 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
+- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (36 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
 - A plan of 1,024 active slots in one superframe (`full_plan`, a known issue below) and the 48-bit timestamp through its wrap (`timestamp_wrap`).
-- QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the two random top-level scenarios.
+- QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the random top-level scenarios.
 - Drops counted once each: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
 - Per-VNO plan swap at the superframe boundary, ring full, SLVERR with ring halt and restart, reset in mid-traffic, AXI stop and idle, VNO disable with flush and drain, table writes refused while a code is held, capped decoding.
 - The nominal preamble position includes each carrier's filter delay (`CAR_FDELAY`), so the search half-width covers timing uncertainty only.
