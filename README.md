@@ -85,7 +85,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Tests | `make test` | all 143 entries of `dv/tests.txt` pass (103 unit and back-end runs with the `meet_*` benches, 36 top-level scenarios, 4 model scripts), none marked known (4,009 s on 2 cores) |
 | Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.2% of branches, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit, `dv/cover_holes.txt` lists none |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`) |
-| Mutants | `make mutants` | 30 deliberate faults on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived (590 s) |
+| Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons (1,994 s on 2 cores) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
 | Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass on an earlier revision, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB; not run on this revision |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
@@ -194,31 +194,26 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | det_regs | full | 5619 | 0.104 | 0 | 0 | 3.773 | 0.389 | 4.561 | 0.164 |
 <!-- pnr table end -->
 
-The table above holds the one run of this revision that has finished, det_regs (the det unit's UW table, configuration port and event merge), which meets every check of `make pnr`. The other runs below were made from this revision's sources and constraints (ddc_hb, mf_farrow, det_interp, dmp_stage and lre_derot were resumed in detailed routing from global-routing databases made with the earlier port constraints, and `make pnr_report` will time them against the present ones). The slack is the flow's worst over both corners, from the reports of `make pnr UNIT=x` at the last stage that gave one. Router violations in a running detailed route are intermediate counts, not results.
+The table above holds det_regs (the det unit's UW table, configuration port and event merge), whose run was made on an earlier revision with the same det_regs sources and constraints and meets every check of `make pnr`. Its run folder is not on the machine of this revision, so `make pnr_report` fails on it until it runs again.
 
-| Run | Size | Cells in the flow's synthesis | Last stage reached | Setup (ns) | Slack taken after |
+On this revision six runs were started, three at a time on six cores, beside the CI run: hdr, btp, ldpc, sch, ddc and out, each the whole unit (at a reduced size where the table above says). None finished `make pnr` within the session. Their state when the session ended:
+
+| Run | Size | Instances at floorplan | Last stage reached | Setup from the flow's report (ns) | Slack taken after |
 |---|---|---|---|---|---|
-| hdr | whole | 23,481 | detailed routing | -0.01 | global routing |
-| btp | whole | 18,489 | detailed routing | -0.14 | global routing |
-| sch | 32 descriptors | 18,955 | global routing | +0.01 | clock-tree synthesis |
-| out | 2 VNOs, 2 carriers | 36,457 | global routing | +1.18 | clock-tree synthesis |
-| ldpc | 8 lanes | 32,349 | stopped, made before DR-48 | -0.47 | clock-tree synthesis |
-| ddc | 1 slot, 1 stage | 35,816 | detailed routing | +2.01 | global routing |
-| ddc_hb | 2 of 7 stages | 21,174 | detailed routing | +2.97 | global routing |
-| mf_farrow | full | 11,928 | detailed routing | +0.93 | global routing |
-| det_interp | on-time point | 17,768 | detailed routing | +0.86 | global routing |
-| lre_derot | full | 13,154 | detailed routing | +0.02 | global routing |
-| trk_store | full | 3,259 | detailed routing (5 violations left) | -0.47 (port) | global routing |
-| trk_rd_sched | 4 carriers | 17,118 | detailed routing | +3.26 | global routing |
-| dmp_stage | full | 20,987 | detailed routing | +1.50 | global routing |
-| det_taps | 15 of 95 taps | 36,145 | global routing | +2.36 | clock-tree synthesis |
-| det_sym | full | 600 and one macro | stopped in clock-tree synthesis | +4.45 | detailed placement |
+| hdr | whole | 23,634 | detailed routing, third iteration, HDR_VIOL violations left | +0.23 | global routing |
+| btp | whole | 18,220 | detailed routing, third iteration, BTP_VIOL violations left | -0.24 | global routing |
+| ldpc | 8 lanes | 32,138 | global routing stopped with GRT-0183 (heap underflow in 3D maze routing) in the reroute after its repair, resumed without that repair and not finished | +0.61 | clock-tree synthesis |
+| sch | 32 descriptors | 18,941 | global routing stopped with GRT-0116, congestion around its 12 macros (551 overflow at 6.8% usage) | +0.31 | clock-tree synthesis |
+| ddc | 1 slot, 1 stage | | not started | | |
+| out | 2 VNOs, 2 carriers | | not started | | |
 
-Hold is repaired at clock-tree synthesis in every run with the present port constraints. Synthesized by the flow but not laid out: mf_ctl at 6 carriers (29,640 cells), det_metric (18,432), det_acq (37,979), lre_buf at 32 entries (19,154), lre_ctrl (9,746), lre_corr at 4 lanes (21,738), lre_weigh (10,819), lre_phase (20,000), trk_rd_burst (8,357), trk_rd_hdr (6,343), trk_rd_req (2,165), ddc_mixer (12,749), mf_rrc (31,144), det_ctx (14,116), det_gardner (14,974), det_buf (10,960), det_winq (5,583), dmp_proj (12,234), dmp_metric (36,173) and dmp_demap (28,719). det_samp, trk_est, trk_rot and trk_wr were not run with the present constraints.
+hdr and btp are the second attempts of their units, now with DR-50 and DR-51. Both detailed routes started from global routes with 12% to 23% usage of Metal2 and Metal3 and no overflow, yet the first detailed-routing iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts. Their cause was not found (Known issues).
+
+The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revision (stopped in routing or earlier) and were not started again: mf_farrow, det_interp, lre_derot, trk_store, trk_rd_sched, dmp_stage, det_taps and det_sym, with mf_ctl, mf_rrc, det_metric, det_acq, det_samp, det_ctx, det_gardner, det_buf, det_winq, lre_buf, lre_ctrl, lre_corr, lre_weigh, lre_phase, trk_est, trk_rot, trk_wr, trk_rd_burst, trk_rd_hdr, trk_rd_req, dmp_proj, dmp_metric and dmp_demap synthesized by the flow only. Since then det_buf (DR-54) and the trk reader and estimator (DR-53) have changed.
 
 ## Known issues
 
-- Layout: LAYOUT_SUMMARY
+- Layout: no unit finished `make pnr` on this revision, so the release checks of layout are not met. hdr and btp reached detailed routing. Its first iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, although global routing had used 12% to 23% of Metal2 and Metal3 with no overflow, and the counts were still HDR_VIOL (hdr) and BTP_VIOL (btp) in the third iteration when the session ended. The cause was not found. btp has -0.24 ns after global routing from the `cfg_addr` input through the plan-write check into the scan index, under the 30% input budget (inside the block `make synth` gives btp +2.66 ns). This is btp's second attempt, after -0.14 ns on the `cfg_car_cps` path in the first, which DR-51 removed. A register stage on btp's configuration port would remove this path. sch stopped in global routing with congestion around its 12 macros (551 overflow at 6.8% total usage) in its second attempt, and its best figure stays +0.01 ns after clock-tree synthesis from the first (+0.31 ns in this one). ldpc's global routing stopped with GRT-0183 in the reroute after its post-route repair, and the run resumed without that repair (`SKIP_INCREMENTAL_REPAIR_UNITS` in `syn/config.mk`) had not finished. ddc and out were not started, and out's RTL has changed since its last run (DR-55). The one finished run, det_regs, was made on an earlier revision with the same sources, and its folder is not on this machine, so `make pnr_report` fails until it runs again. The sub-unit runs of mf, det, lre, trk and dmp were not started on this revision.
 - Gate level: neither check ran on this revision, because each needs more than 9 GB and hours of one core, which the layout runs did not leave free. `one_carrier_qpsk` has never run on the whole-block netlist: a flat Verilator build needs more than 9 GB, so `make gl_test` builds one library per unit (about two CPU hours in all), of which only hdr and btp were built, and the link and run of the libraries have not been exercised. The reset check from X (`make gl_reset`) passed on the whole block of an earlier revision without its buffers; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
 - Timing: the whole-block step of `make synth` ran on this revision before DR-54 and DR-55, and the final figures of det and out are their unit runs with the paths between units against the unit models. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
@@ -235,3 +230,4 @@ Hold is repaired at clock-tree synthesis in every run with the present port cons
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
+- CI time on two cores: `.ci/run` on a clean clone of this revision held to two cores (`taskset -c 0,1`, with layout runs on the other six) took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s. That is over the 100 minutes aimed at for a two-core machine. Job counts follow the cores the process may use (`nproc` for tests and Verilator, the affinity mask for mutants, two SymbiYosys tasks), so the time is the work itself: the test runs add up to 7,982 s, of which the RAM wrapper bench spends 387 s compiling one C++ file, and the mutants run one at a time. The eight-core time of this revision was not measured. An earlier revision took lint 92 s, elab 54 s, test 1,527 s, coverage 13 s, formal 875 s and mutants 590 s on the eight-core machine while it was shared with layout runs.
