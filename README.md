@@ -196,24 +196,24 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 
 The table above holds det_regs (the det unit's UW table, configuration port and event merge), whose run was made on an earlier revision with the same det_regs sources and constraints and meets every check of `make pnr`. Its run folder is not on the machine of this revision, so `make pnr_report` fails on it until it runs again.
 
-On this revision six runs were started, three at a time on six cores, beside the CI run: hdr, btp, ldpc, sch, ddc and out, each the whole unit (at a reduced size where the table above says). None finished `make pnr` within the session. Their state when the session ended:
+On this revision six runs were started, three at a time on six cores, beside the CI run: hdr, btp, ldpc, sch, ddc and out, each the whole unit (at a reduced size where the table above says). None had finished `make pnr` when this revision was written up. Their state then:
 
 | Run | Size | Instances at floorplan | Last stage reached | Setup from the flow's report (ns) | Slack taken after |
 |---|---|---|---|---|---|
-| hdr | whole | 23,634 | detailed routing, third iteration, HDR_VIOL violations left | +0.23 | global routing |
-| btp | whole | 18,220 | detailed routing, third iteration, BTP_VIOL violations left | -0.24 | global routing |
+| hdr | whole | 23,634 | detailed routing reached 0 violations in its fourth iteration (105 minutes); antenna repair (9 violations) and its reroute were running | +0.23 | global routing |
+| btp | whole | 18,220 | detailed routing, third iteration, 2,436 violations left | -0.24 | global routing |
 | ldpc | 8 lanes | 32,138 | global routing stopped with GRT-0183 (heap underflow in 3D maze routing) in the reroute after its repair, resumed without that repair and not finished | +0.61 | clock-tree synthesis |
 | sch | 32 descriptors | 18,941 | global routing stopped with GRT-0116, congestion around its 12 macros (551 overflow at 6.8% usage) | +0.31 | clock-tree synthesis |
 | ddc | 1 slot, 1 stage | | not started | | |
 | out | 2 VNOs, 2 carriers | | not started | | |
 
-hdr and btp are the second attempts of their units, now with DR-50 and DR-51. Both detailed routes started from global routes with 12% to 23% usage of Metal2 and Metal3 and no overflow, yet the first detailed-routing iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts. Their cause was not found (Known issues).
+hdr and btp are the second attempts of their units, now with DR-50 and DR-51. Both detailed routes started from global routes with 12% to 23% usage of Metal2 and Metal3 and no overflow, yet the first detailed-routing iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, and each later iteration removed only part of them. Their cause was not found (Known issues).
 
 The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revision (stopped in routing or earlier) and were not started again: mf_farrow, det_interp, lre_derot, trk_store, trk_rd_sched, dmp_stage, det_taps and det_sym, with mf_ctl, mf_rrc, det_metric, det_acq, det_samp, det_ctx, det_gardner, det_buf, det_winq, lre_buf, lre_ctrl, lre_corr, lre_weigh, lre_phase, trk_est, trk_rot, trk_wr, trk_rd_burst, trk_rd_hdr, trk_rd_req, dmp_proj, dmp_metric and dmp_demap synthesized by the flow only. Since then det_buf (DR-54) and the trk reader and estimator (DR-53) have changed.
 
 ## Known issues
 
-- Layout: no unit finished `make pnr` on this revision, so the release checks of layout are not met. hdr and btp reached detailed routing. Its first iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, although global routing had used 12% to 23% of Metal2 and Metal3 with no overflow, and the counts were still HDR_VIOL (hdr) and BTP_VIOL (btp) in the third iteration when the session ended. The cause was not found. btp has -0.24 ns after global routing from the `cfg_addr` input through the scan logic into `u_scan.scan_index`, under the 30% input budget (inside the block `make synth` gives btp +2.66 ns). This is btp's second attempt, after -0.14 ns on the `cfg_car_cps` path in the first, which DR-51 removed. A register stage on btp's configuration port would remove this path. sch stopped in global routing with congestion around its 12 macros (551 overflow at 6.8% total usage) in its second attempt, and its best figure stays +0.01 ns after clock-tree synthesis from the first (+0.31 ns in this one). ldpc's global routing stopped with GRT-0183 in the reroute after its post-route repair, and the run resumed without that repair (`SKIP_INCREMENTAL_REPAIR_UNITS` in `syn/config.mk`) had not finished. ddc and out were not started, and out's RTL has changed since its last run (DR-55). The one finished run, det_regs, was made on an earlier revision with the same sources, and its folder is not on this machine, so `make pnr_report` fails until it runs again. The sub-unit runs of mf, det, lre, trk and dmp were not started on this revision.
+- Layout: no unit finished `make pnr` on this revision, so the release checks of layout are not met. hdr and btp reached detailed routing. Its first iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, although global routing had used 12% to 23% of Metal2 and Metal3 with no overflow, and the routers needed 105 minutes (hdr reached 0 violations in its fourth iteration) or more (btp still had 2,436 in its third) on three threads each. The cause of the many first-iteration violations was not found. btp has -0.24 ns after global routing from the `cfg_addr` input through the scan logic into `u_scan.scan_index`, under the 30% input budget (inside the block `make synth` gives btp +2.66 ns). This is btp's second attempt, after -0.14 ns on the `cfg_car_cps` path in the first, which DR-51 removed. A register stage on btp's configuration port would remove this path. sch stopped in global routing with congestion around its 12 macros (551 overflow at 6.8% total usage) in its second attempt, and its best figure stays +0.01 ns after clock-tree synthesis from the first (+0.31 ns in this one). ldpc's global routing stopped with GRT-0183 in the reroute after its post-route repair, and the run resumed without that repair (`SKIP_INCREMENTAL_REPAIR_UNITS` in `syn/config.mk`) had not finished. ddc and out were not started, and out's RTL has changed since its last run (DR-55). The one finished run, det_regs, was made on an earlier revision with the same sources, and its folder is not on this machine, so `make pnr_report` fails until it runs again. The sub-unit runs of mf, det, lre, trk and dmp were not started on this revision.
 - Gate level: neither check ran on this revision, because each needs more than 9 GB and hours of one core, which the layout runs did not leave free. `one_carrier_qpsk` has never run on the whole-block netlist: a flat Verilator build needs more than 9 GB, so `make gl_test` builds one library per unit (about two CPU hours in all), of which only hdr and btp were built, and the link and run of the libraries have not been exercised. The reset check from X (`make gl_reset`) passed on the whole block of an earlier revision without its buffers; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
 - Timing: the whole-block step of `make synth` ran on this revision before DR-54 and DR-55, and the final figures of det and out are their unit runs with the paths between units against the unit models. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
