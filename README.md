@@ -76,7 +76,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Results
 
-Every figure names the target that produced it. The CI targets were run by `.ci/run` on a clean clone of this revision, held to two cores with `taskset -c 0,1` while layout runs used the other six. Synthesis and layout ran on copies of the sources on the same eight-core machine. The commits after that clone change documents and the layout configuration only.
+Every figure names the target that produced it. The CI targets were run by `.ci/run` on a clean clone of this revision, held to two cores with `taskset -c 0,1` while layout runs used the other six. Synthesis and layout ran on copies of the sources on the same eight-core machine. The commits after that clone change documents, the layout configuration, the synthesis scripts and the `synth` target of the Makefile only.
 
 | Check | Target | Result |
 |---|---|---|
