@@ -452,7 +452,7 @@ A row below names a write "in the clock" of an event when the event falls in tha
    * - VNO disable in the clock a codeword of the VNO is chosen for dispatch
      - the codeword is decoded and then flushed, and its ring reservation is returned
    * - shadow bank entry write in the clock the scan reads the VNO's region
-     - the write is carried out and the scan read follows one clock later, so windows carry the active entries unchanged
+     - the write is carried out and the scan read follows one clock later, so windows carry the active entries unchanged. A plan read, or a write of an entry's upper word that is refused, also holds the scan read back by one clock
    * - swap request in the clock the VNO issues the last entry of a superframe whose successor's strobe has been seen
      - the successor keeps the bank chosen at its strobe, and the swap takes effect at the next strobe
    * - shadow bank entry write in the clock of the strobe that makes the bank active

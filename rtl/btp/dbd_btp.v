@@ -142,7 +142,10 @@ module dbd_btp (
   wire [BTP_AW-1:0] load_addr;
   wire [DBD_VNO_W-1:0] load_vno;
   wire [DBD_SLOT_W-1:0] load_slot;
-  wire load_gnt = !(cfg_ram_read || cfg_ram_write);
+  // A plan access holds the scan off whether or not it is refused, so the refusal check,
+  // which starts at the configuration port, stays off the path into the scan.
+  wire cfg_ram_claim = cfg_start && is_plan && (!cfg_write || entry_high);
+  wire load_gnt = !cfg_ram_claim;
   wire ram_en = cfg_ram_read || cfg_ram_write || load_req;
   wire [BTP_AW-1:0] ram_addr = (cfg_ram_read || cfg_ram_write) ? entry_index : load_addr;
   wire [BTP_ENTRY_W-1:0] ram_rdata;
