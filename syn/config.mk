@@ -133,6 +133,7 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fa
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 export PDN_TCL = $(SRC_ROOT)/syn/pdn.tcl
+export FASTROUTE_TCL = $(SRC_ROOT)/syn/fastroute.tcl
 
 # TIMING
 export CORNERS = slow fast
