@@ -142,8 +142,11 @@ export TNS_END_PERCENT = 100
 
 # FLOORPLAN AND ROUTING
 # Decap cells break rule M1.b of the SG13G2 deck, so only fill cells are used.
-export CORE_UTILIZATION ?= 40
+# sch places 12 macros, and its global route overflowed in the channels between them at 30 um
+# halos, so it gets the platform's halo and a larger core.
+WIDE_MACRO_UNITS = sch
+export CORE_UTILIZATION = $(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),30,40)
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO ?= 30 30
+export MACRO_PLACE_HALO = $(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),40 40,30 30)
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
