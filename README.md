@@ -143,29 +143,29 @@ Other measured figures:
 | Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers | `COVERAGE=0 scripts/run_top.sh random_north_sea` and `random_monsoon` | 190 and 185 bursts, 144 and 130 bit-exact records, every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), 3 and 4 bursts overrun after admission. Longest decoder wait 749 and 60 clocks |
 | Random traffic with a crowded header in every superframe and carrier disables two superframes apart | `make test` (`top random_gale`, `top random_squall`) | 195 and 188 bursts, 145 and 125 bit-exact records, every other burst ends in an allowed drop (6 and 7 overruns after admission, 1 and 2 flushed). Longest decoder wait 271 and 133 clocks. These two seeds found DR-54 and DR-55 |
 
-Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth`. Every unit was synthesized from this revision's sources (`make synth` refuses a unit netlist older than its sources). A unit is timed against its port budgets (30% of the period on each side). The block was timed in two ways:
+Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth` on this revision (4 jobs). Every unit was synthesized from this revision's sources (`make synth` refuses a unit netlist older than its sources). A unit is timed against its port budgets (30% of the period on each side). The block was timed in two ways, both on this revision:
 
-- The whole block, linked from the unit netlists, with every path between units through the top-level wiring. This step ran alone on the machine under the 18 GB limit of `SYNTH_BLOCK_MEM_GB` (peak 12.8 GB, 21 minutes), on this revision before the det and out fixes of DR-54 and DR-55. Its column gives the worst path ending in each unit.
-- On this revision, every path between units against the OpenSTA timing models of the eleven unit netlists (`make synth SYNTH_UNITS=top SYNTH_BLOCK=models`), because the whole block could not run again while the layouts held the machine. The worst path between units is hdr's `hdr_code_pend` into ldpc with +3.65 ns. Paths inside a unit are in that unit's own run, so the block's worst setup slack on this revision is det's +0.68 ns.
+- The whole block, linked from the unit netlists, with every path between units through the top-level wiring. This step ran alone on the machine under the 18 GB limit of `SYNTH_BLOCK_MEM_GB` and took 20 minutes. Its column gives the worst path ending in each unit, and its worst path is det's `u_samp.win_word` into `fill_word` with +0.68 ns, with no failing endpoint.
+- Every path between units against the OpenSTA timing models of the eleven unit netlists (the model step of `make synth`, also run alone by `SYNTH_BLOCK=models`). The worst path between units is hdr's `hdr_code_pend` into ldpc with +3.65 ns.
 
 Hold is timed before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative. The register copies for fan-out were not reviewed against these figures.
 
-| Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in the whole block before DR-54 and DR-55 (ns) | Hold (ns) |
+| Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in the whole block (ns) | Hold (ns) |
 |---|---|---|---|---|---|---|---|
 | ddc | 667,192 | 0 | 7.85 | 0 | +4.18 | +5.06 | +0.24 |
 | mf | 308,194 | 0 | 3.70 | 0 | +3.98 | +4.00 | +0.24 |
-| btp | 19,127 | 1 | 0.31 | 0.49 | +2.66 | +2.66 | -0.78 |
-| det | 412,764 | 3 | 4.87 | 1.25 | +0.68 | +0.28 (before DR-54) | -0.81 |
+| btp | 18,847 | 1 | 0.31 | 0.49 | +2.60 | +2.60 | -0.78 |
+| det | 412,764 | 3 | 4.87 | 1.25 | +0.68 | +0.68 | -0.81 |
 | lre | 193,201 | 2 | 2.35 | 0.19 | +1.18 | +1.18 | -0.73 |
 | hdr | 25,311 | 1 | 0.43 | 0.10 | +3.48 | +5.82 | -0.76 |
 | trk | 234,987 | 2 | 2.92 | 0.53 | +2.01 | +4.24 | -0.59 |
 | dmp | 151,138 | 0 | 1.68 | 0 | +3.17 | +4.65 | +0.24 |
 | sch | 94,014 | 12 | 1.38 | 3.53 | +1.47 | +2.74 | -0.79 |
 | ldpc | 160,951 | 74 | 1.99 | 5.39 | +1.57 | +1.57 | -0.76 |
-| out | 124,057 | 7 | 1.65 | 0.67 | +2.74 | +2.63 (before DR-55) | -0.76 |
-| block | 2,406,029 | 102 | 29.22 | 12.15 | | +0.28, no failing endpoint | -0.81 |
+| out | 124,057 | 7 | 1.65 | 0.67 | +2.74 | +2.65 | -0.76 |
+| block | 2,406,394 | 102 | 29.22 | 12.15 | | +0.68, no failing endpoint | -0.81 |
 
-Between units on this revision, against the unit models: setup +3.65 ns, hold -0.58 ns before hold repair (`u_out/cfg_wdata` into btp). trk grew from 187,128 to 234,987 cells with the block-power Es/N0 estimate of DR-53 (its wide products). The unit times of `make synth` on this machine were 29 minutes of Yosys for ddc, under 10 for every other unit, and 21 minutes for the whole block.
+Between units, against the unit models: setup +3.65 ns, hold -0.58 ns before hold repair (`u_out/cfg_wdata` into btp). The unit times of `make synth` on this machine were 23 minutes of Yosys for ddc, under 10 for every other unit, and 20 minutes for the whole block.
 
 ### Place and route
 
@@ -215,7 +215,7 @@ The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revi
 
 - Layout: no unit finished `make pnr` on this revision, so the release checks of layout are not met. hdr and btp reached detailed routing. Its first iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, although global routing had used 12% to 23% of Metal2 and Metal3 with no overflow, and the routers needed 105 minutes (hdr reached 0 violations in its fourth iteration) or more (btp still had 2,436 in its third) on three threads each. The cause of the many first-iteration violations was not found. btp has -0.24 ns after global routing from the `cfg_addr` input through the scan logic into `u_scan.scan_index`, under the 30% input budget (inside the block `make synth` gives btp +2.66 ns). This is btp's second attempt, after -0.14 ns on the `cfg_car_cps` path in the first, which DR-51 removed. A register stage on btp's configuration port would remove this path. sch stopped in global routing with congestion around its 12 macros (551 overflow at 6.8% total usage) in its second attempt, and its best figure stays +0.01 ns after clock-tree synthesis from the first (+0.31 ns in this one). ldpc's global routing stopped with GRT-0183 in the reroute after its post-route repair, and the run resumed without that repair (`SKIP_INCREMENTAL_REPAIR_UNITS` in `syn/config.mk`) had not finished. ddc and out were not started, and out's RTL has changed since its last run (DR-55). The one finished run, det_regs, was made on an earlier revision with the same sources, and its folder is not on this machine, so `make pnr_report` fails until it runs again. The sub-unit runs of mf, det, lre, trk and dmp were not started on this revision.
 - Gate level: neither check ran on this revision, because each needs more than 9 GB and hours of one core, which the layout runs did not leave free. `one_carrier_qpsk` has never run on the whole-block netlist: a flat Verilator build needs more than 9 GB, so `make gl_test` builds one library per unit (about two CPU hours in all), of which only hdr and btp were built, and the link and run of the libraries have not been exercised. The reset check from X (`make gl_reset`) passed on the whole block of an earlier revision without its buffers; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
-- Timing: the whole-block step of `make synth` ran on this revision before DR-54 and DR-55, and the final figures of det and out are their unit runs with the paths between units against the unit models. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
+- Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run, and at 4 carriers the `trk_rd_sched` run keeps a 3-bit carrier index that can point past its arrays.
