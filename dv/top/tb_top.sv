@@ -318,19 +318,29 @@ module tb_top;
   longint sweep_e;  // first access clock less the release clock and the clocks waited
   bit sweep_hit[string];
 
-  function automatic bit sweep_fits(input int unsigned v, input longint s, input longint c, input bit is_mask,
-                                    input logic [2:0] data, input logic [2:0] status0, input logic [2:0] mask0,
-                                    input longint from, input longint to, input logic [2:0] status_end);
+  // Whether irq[v] from clock from + 1 to clock to, and the status read after, fit a set of status bit b in
+  // clock s and the write of data to VNO_STATUS or VNO_IRQ_MASK in clock c; the status read is compared on
+  // the bits of cmp only.
+  function automatic bit sweep_fits_bit(input int unsigned v, input int unsigned b, input logic [2:0] cmp,
+                                        input longint s, input longint c, input bit is_mask, input logic [2:0] data,
+                                        input logic [2:0] status0, input logic [2:0] mask0, input longint from,
+                                        input longint to, input logic [2:0] status_end);
     logic [2:0] status = status0;
     logic [2:0] mask = mask0;
     for (longint t = from; t < to; t++) begin
       // irq in clock t + 1 is the OR of status and mask as they stand in clock t
       if (irq_hist[(t+1)%HIST][v] !== |(status & mask)) return 0;
       if (!is_mask && t == c) status = status & ~data;
-      if (t == s) status[0] = 1'b1;
+      if (t == s) status[b] = 1'b1;
       if (is_mask && t == c) mask = data;
     end
-    return status === status_end;
+    return (status & cmp) === (status_end & cmp);
+  endfunction
+
+  function automatic bit sweep_fits(input int unsigned v, input longint s, input longint c, input bit is_mask,
+                                    input logic [2:0] data, input logic [2:0] status0, input logic [2:0] mask0,
+                                    input longint from, input longint to, input logic [2:0] status_end);
+    return sweep_fits_bit(v, 0, 3'b111, s, c, is_mask, data, status0, mask0, from, to, status_end);
   endfunction
 
   function automatic string irq_edges(input int unsigned v, input longint from, input longint to, input longint c);
@@ -420,6 +430,151 @@ module tb_top;
              c >= s_pred ? c - s_pred : s_pred - c, j, status0[0], status1, irq_edges(v, t0, to, c)));
   endtask
 
+  // SWEEP OF A WRITE AROUND THE SET OF ANY STATUS BIT
+  // As SWEEP, for status bit b (0 RECORD, 1 BUS_ERROR, 2 DROP) and one of two references for the clock S of
+  // the set:
+  // * kind 0, held responses: the n held write responses of a record of VNO v are released SWEEP_LEAD
+  //   clocks after the op starts, and S is the last of them plus L (BUS_ERROR set by an error response that
+  //   the memory model injects with BERR);
+  // * kind 1, stimulus: S is the clock of the ADC line of the latest T op plus L (a drop whose clock the
+  //   stimulus alone fixes, such as a window with no burst).
+  // The first sweep of each kind and bit calibrates L: the mask enables b and b is clear, so irq[v] rises;
+  // the write comes 20 clocks after the rise and exactly one S must fit. Every later sweep aims the write's
+  // first access clock C at S + j and fails unless the calibrated S fits irq[v] from before S to 40 clocks
+  // after the later of C and S, and the status read after it on the bits of cmp, under the rules of SWEEP.
+  bit ev_calibrated[6];
+  longint ev_l[6];  // S less the reference clock
+  longint ev_r[6];  // last write response less the release clock (kind 0)
+  longint ev_e[6];  // first access clock less the clock in which the transfer starts
+  longint unsigned last_t_line = 0;  // ADC line of the latest T op
+  bit ev_hit[string];
+  logic [7:0] irq_fix_mask = 8'h00;  // lines that must stay at irq_fix_value, from IRQFIX
+  logic [7:0] irq_fix_value = 8'h00;
+  bit irq_fix_reported = 1'b0;
+
+  initial for (int k = 0; k < 6; k++) ev_calibrated[k] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !irq_fix_reported && ((irq ^ irq_fix_value) & irq_fix_mask) != 0) begin
+      fail($sformatf("irq %h moved, lines %h held at %h", irq, irq_fix_mask, irq_fix_value));
+      irq_fix_reported <= 1'b1;
+    end
+  end
+
+  task automatic sweep_event(input int unsigned kind, input int unsigned v, input int unsigned n,
+                             input int unsigned b, input logic [2:0] cmp, input logic [19:0] addr,
+                             input logic [31:0] data, input int j);
+    logic [31:0] rdata;
+    logic [31:0] status0;
+    logic [31:0] mask0;
+    logic [31:0] status1;
+    logic error;
+    int unsigned b0;
+    int unsigned slot;
+    longint t0, c, ref_clock, s_pred, x, to, from, fits, first_fit, rise;
+    bit is_mask;
+    string name;
+    is_mask = addr[5:0] == 6'h08;
+    if (is_mask) name = "VNO_IRQ_MASK";
+    else name = "VNO_STATUS";
+    slot = kind * 3 + b;
+    if (kind == 0) while (memory.pending(v) < n || !memory.all_due(v)) @(posedge clk);
+    apb.read(20'h00404 + v * 20'h40, status0);
+    apb.read(20'h00408 + v * 20'h40, mask0);
+    @(posedge clk);
+    t0 = clock_count + 1;
+    b0 = b_count[v];
+    ref_clock = (kind == 0) ? t0 + ev_r[slot] : adc.first_clock + last_t_line;
+    if (kind == 0) memory.stall_until[v] = memory.clock_count + SWEEP_LEAD;
+    rise = -1;
+    if (!ev_calibrated[slot]) begin
+      checks++;
+      if (status0[b] !== 1'b0 || mask0[b] !== 1'b1 || is_mask) begin
+        fail($sformatf("sweep calibration, VNO %0d bit %0d: status %h, mask %h, a status write needed", v, b,
+                       status0, mask0));
+        return;
+      end
+      while (irq[v] !== 1'b1 && clock_count < t0 + 4000) @(posedge clk);
+      if (irq[v] !== 1'b1) begin
+        fail($sformatf("sweep calibration, VNO %0d bit %0d: irq never rose", v, b));
+        return;
+      end
+      rise = clock_count;
+      x = clock_count + 20;
+    end else begin
+      x = ref_clock + ev_l[slot] + j - ev_e[slot];
+    end
+    while (clock_count < x) @(posedge clk);
+    x = clock_count;
+    apb.lead_clocks = 0;
+    apb.transfer(1'b1, addr, data, 4'hf, rdata, error);
+    apb.lead_clocks = 1;
+    c = apb_access_clock;
+    checks++;
+    if (error !== 1'b0) fail($sformatf("sweep write %h: PSLVERR", addr));
+    if (kind == 0) begin
+      while (b_count[v] < b0 + n) @(posedge clk);
+      ref_clock = b_clock[v];
+    end
+    s_pred = ref_clock + ev_l[slot];
+    to = (c > ref_clock ? c : ref_clock) + 40;
+    if (ev_calibrated[slot] && s_pred + 40 > to) to = s_pred + 40;
+    wait_clock(to + 8);
+    apb.read(20'h00404 + v * 20'h40, status1);
+    if (kind == 0) memory.stall_until[v] = '1;
+
+    // the history holds 4,096 clocks, so the fit starts shortly before the set
+    from = t0;
+    if (rise >= 0 && rise - 200 > from) from = rise - 200;
+    if (rise < 0 && s_pred - 200 > from) from = s_pred - 200;
+    checks++;
+    if (to - from >= HIST - 16) begin
+      fail($sformatf("sweep, VNO %0d bit %0d: %0d clocks to fit, more than the history", v, b, to - from));
+      return;
+    end
+    fits = 0;
+    first_fit = -1;
+    for (longint s = from; s + 3 <= to; s++) begin
+      if (sweep_fits_bit(v, b, cmp, s, c, is_mask, data[2:0], status0[2:0], mask0[2:0], from, to, status1[2:0]))
+      begin
+        if (fits == 0) first_fit = s;
+        fits++;
+      end
+    end
+    checks++;
+    if (!ev_calibrated[slot]) begin
+      if (fits != 1) begin
+        fail($sformatf("sweep calibration, VNO %0d bit %0d: %0d set clocks fit, irq%s, status %h then %h", v, b,
+                       fits, irq_edges(v, from, to, c), status0, status1));
+        return;
+      end
+      ev_l[slot] = first_fit - ref_clock;
+      ev_r[slot] = ref_clock - t0;
+      ev_e[slot] = c - x;
+      ev_calibrated[slot] = 1;
+      if (kind == 0)
+        $display("tb_top: sweep calibration, VNO %0d: status bit %0d set %0d clocks after the last write response",
+                 v, b, ev_l[slot]);
+      else
+        $display("tb_top: sweep calibration, VNO %0d: status bit %0d set %0d clocks after the reference ADC line",
+                 v, b, ev_l[slot]);
+      return;
+    end
+    if (!sweep_fits_bit(v, b, cmp, s_pred, c, is_mask, data[2:0], status0[2:0], mask0[2:0], from, to,
+                        status1[2:0])) begin
+      fail($sformatf({"sweep, VNO %0d bit %0d: %s %h written in clock C = S%s%0d, irq%s, status %h then %h",
+                      " (%0d set clocks fit%s)"}, v, b, name, data, c >= s_pred ? "+" : "-",
+                     c >= s_pred ? c - s_pred : s_pred - c, irq_edges(v, from, to, c), status0, status1, fits,
+                     fits != 0 ? $sformatf(", the first at S%s%0d", first_fit >= s_pred ? "+" : "-",
+                                           first_fit >= s_pred ? first_fit - s_pred : s_pred - first_fit) : ""));
+      return;
+    end
+    ev_hit[$sformatf("%0d %0d %0d %0d %0d %0d", kind, b, is_mask, data[b], status0[b], c - s_pred)] = 1;
+    $display("%s", $sformatf({"tb_top: sweep VNO %0d bit %0d: %s %h in clock C = S%s%0d (aimed at %0d), bit %0d",
+                              " before, status %h after, irq%s"}, v, b, name, data, c >= s_pred ? "+" : "-",
+             c >= s_pred ? c - s_pred : s_pred - c, j, status0[b], status1, irq_edges(v, from, to, c)));
+  endtask
+
   // CONFIGURATION SCRIPT
   task automatic run_script();
     int fd;
@@ -447,6 +602,7 @@ module tb_top;
         end
         "T": begin
           void'($fscanf(fd, "%h", a));
+          last_t_line = a;
           while (adc.line < a && !adc.done) begin
             @(posedge clk);
             // pages held, polled while waiting when the run is checked after simulation
@@ -533,6 +689,34 @@ module tb_top;
             if (!sweep_hit.exists($sformatf("%0d %0d %0d %0d", kind, value, init, k)))
               fail($sformatf("no %s write of %0d with RECORD %0d reached clock S%s%0d", name, value, init,
                              k < 0 ? "-" : "+", k < 0 ? -k : k));
+          end
+        end
+        "IRQFIX": begin
+          // from now on the lines under m must stay at d in every clock
+          void'($fscanf(fd, "%h %h", m, d));
+          irq_fix_mask = m[7:0];
+          irq_fix_value = d[7:0];
+          irq_fix_reported = 1'b0;
+        end
+        "SWEEPE": begin
+          int unsigned kind, v, n, b, cmp;
+          int j;
+          void'($fscanf(fd, "%h %h %h %h %h %h %h %d", kind, v, n, b, cmp, a, d, j));
+          sweep_event(kind, v, n, b, cmp[2:0], a[19:0], d, j);
+        end
+        "SWEEPECOVER": begin
+          // every clock from S + lo to S + hi reached by a write of value with the bit as init before the set
+          int unsigned kind, b, is_mask, value, init;
+          int lo, hi;
+          string name;
+          void'($fscanf(fd, "%h %h %h %h %h %d %d", kind, b, is_mask, value, init, lo, hi));
+          if (is_mask != 0) name = "VNO_IRQ_MASK";
+          else name = "VNO_STATUS";
+          for (int k = lo; k <= hi; k++) begin
+            checks++;
+            if (!ev_hit.exists($sformatf("%0d %0d %0d %0d %0d %0d", kind, b, is_mask, value, init, k)))
+              fail($sformatf("no %s write of bit %0d = %0d with the bit %0d before reached clock S%s%0d", name, b,
+                             value, init, k < 0 ? "-" : "+", k < 0 ? -k : k));
           end
         end
         default: fail($sformatf("unknown script operation %s", op));

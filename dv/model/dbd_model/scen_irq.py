@@ -15,7 +15,16 @@ scenario stays short in simulated time. The testbench operations that these scen
   sets RECORD plus j, and check irq[v] and the status against the rules of the specification. The first SWEEP
   of a run calibrates S against the last write response and must fix it alone;
 * ``SWEEPCOVER kind d init lo hi``: writes of d to VNO_STATUS (kind 0) or VNO_IRQ_MASK (kind 1) with RECORD
-  equal to init before the record reached every clock from S + lo to S + hi.
+  equal to init before the record reached every clock from S + lo to S + hi;
+* ``SWEEPE kind v n b cmp addr d j``: SWEEP for status bit b (1 BUS_ERROR, 2 DROP) set in clock S, with the
+  status read after it compared on the bits of cmp. Kind 0 takes S from the n held responses of a record of
+  VNO v as SWEEP does (BUS_ERROR set by an error response injected with ``BERR v 1``); kind 1 takes S as the
+  ADC line of the op's own wait plus a fixed distance (a window with no burst, dropped as 'no detect' at a
+  clock that the stimulus alone fixes). The first SWEEPE of each kind and bit calibrates that distance;
+* ``SWEEPECOVER kind b m value init lo hi``: SWEEPE writes of bit b = value to VNO_STATUS (m 0) or
+  VNO_IRQ_MASK (m 1), with bit b equal to init before the set, reached every clock from S + lo to S + hi;
+* ``IRQFIX m d``: from now on the irq lines under m must equal d in every clock (0 0 ends it);
+* ``BERR v n``: the next n write responses of VNO v that the memory model queues are SLVERR.
 
 The expectations written into the script follow from the interface specification (register map, 'Requests
 that meet') and the datapath note (statistics and interrupts), and each scenario's check confirms that the
@@ -97,6 +106,22 @@ def _sweep(vno, responses, addr, data, j):
 
 def _cover(kind, data, init, lo, hi):
     return 'SWEEPCOVER %x %x %x %d %d' % (kind, data, init, lo, hi)
+
+
+def _sweep_event(kind, vno, responses, bit, cmp, addr, data, j):
+    return 'SWEEPE %x %x %x %x %x %05x %08x %d' % (kind, vno, responses, bit, cmp, addr, data, j)
+
+
+def _cover_event(kind, bit, is_mask, value, init, lo, hi):
+    return 'SWEEPECOVER %x %x %x %x %x %d %d' % (kind, bit, is_mask, value, init, lo, hi)
+
+
+def _fix(mask, value):
+    return 'IRQFIX %02x %02x' % (mask, value)
+
+
+def _berr(vno, responses):
+    return 'BERR %x %x' % (vno, responses)
 
 
 def _status(v):
@@ -289,8 +314,9 @@ def irq_clear_sweep():
     What it does not reach: S is never seen directly. It is the clock that irq implies under the specified
     one-clock delay from status to line, so a design whose irq lagged by another amount would shift the swept
     clocks by the same amount (the unit test meet_out w1c_at_set places the clear on the internal set
-    instead). Only RECORD is swept: a clear meeting the set of DROP or BUS_ERROR is not, nor a set caused by a
-    record of another VNO in the same clock, because no other VNO has traffic while the sweep runs."""
+    instead). Only RECORD is swept here; irq_drop_sweep and irq_bus_error_sweep sweep DROP and BUS_ERROR. A set
+    caused by a record of another VNO in the same clock is not reached, because no other VNO has traffic while
+    the sweep runs."""
     base = _base()
     rng = gen.rng_for('irq_clear_sweep/impairments')
     car = _fast_carrier()
@@ -392,6 +418,179 @@ def irq_bus_error():
                          bus_errors=[(0, 0, 4, 1)], lost_records={4: 1}, late_ops=ops, check=check)
 
 
+# 6 AND 7: A CLEAR AND A MASK WRITE SWEPT OVER THE CLOCK IN WHICH DROP OR BUS_ERROR SETS
+
+# (bit before the set, aim j) of a clear sweep: each point with the bit set follows one that leaves it set (j <= 0)
+CLEAR_POINTS = [(0, -3), (1, -3), (1, -2), (1, -1), (1, 0), (1, 1), (0, -2), (1, 2), (0, -1), (1, 3), (0, 0),
+                (0, 1), (0, 2), (0, 3)]
+# (mask bit written, aim j) of a mask sweep, the bit clear before the set and the mask bit the other way
+MASK_POINTS = [(1, j) for j in (-2, -1, 0, 1, 2)] + [(0, j) for j in (-1, 0, 1)]
+
+
+def _sweep_points():
+    """('cal', None, None), then ('clear', init, j) and ('mask', value, j) in order."""
+    return [('cal', None, None)] + [('clear', init, j) for init, j in CLEAR_POINTS] + \
+        [('mask', value, j) for value, j in MASK_POINTS]
+
+
+def _sweep_lines(kind, vno, responses, bit, cmp, point, status_set):
+    """Set-up writes and the sweep of one point; returns the lines and whether the bit is set after it.
+
+    The bit stays set after a clear in clock C exactly when C <= S ('Requests that meet': a clear in the clock
+    hardware sets the bit leaves it set), and a mask write never changes the status."""
+    what, value, j = point
+    status, mask = _status(vno), _mask(vno)
+    flag = 1 << bit
+    lines = []
+    if what == 'cal':
+        if status_set:
+            lines.append(_w(status, flag))
+        lines.append(_sweep_event(kind, vno, responses, bit, cmp, status, flag, 0))
+        return lines, False
+    if what == 'clear':
+        if value == 0 and status_set:
+            lines.append(_w(status, flag))
+        elif value == 1 and not status_set:
+            raise ValueError('sweep point %s needs the bit set before it' % (point,))
+        lines.append(_sweep_event(kind, vno, responses, bit, cmp, status, flag, j))
+        return lines, j <= 0
+    lines += [_w(status, W1C), _w(mask, flag - value * flag),
+              _sweep_event(kind, vno, responses, bit, cmp, mask, value * flag, j)]
+    return lines, True
+
+
+def _sweep_covers(kind, bit):
+    return [_cover_event(kind, bit, 0, 1, 0, -3, 3), _cover_event(kind, bit, 0, 1, 1, -3, 3),
+            _cover_event(kind, bit, 1, 1, 0, -2, 2), _cover_event(kind, bit, 1, 0, 0, -1, 1)]
+
+
+# Symbols from one window of irq_drop_sweep to the next: 7,040 clocks, a multiple of 320 (the 64-clock mf
+# calendar, the 5-clock Farrow pattern of 16 Msym/s and the 10-clock det word), so every window meets the
+# front end in the same phase and det decides it at the same distance from the stimulus.
+DROP_SPACING = 1408
+
+
+def irq_drop_sweep():
+    """A write of one to VNO_STATUS.DROP and a VNO_IRQ_MASK write of the DROP bit, swept over the clock S in
+    which a 'no detect' drop sets DROP for VNO 5.
+
+    VNO 5 owns one window per point on one carrier, and no burst is sent in it, so the model drops it as
+    'no detect'. det decides such a window at a clock fixed by the stimulus, so S lies a fixed distance L from
+    the ADC line of the op's own wait, which comes 100 symbols before the window (DROP_SPACING keeps the phase).
+    The first window calibrates L from the rise of irq[5] (DROP clear before, mask DROP); every later window
+    aims the write's first access clock C at S + j and checks irq[5] and the status read after it against the
+    rules of the specification (a clear and a set in one clock leave the bit set; irq follows the new status
+    and mask from the second clock after the clock of the write, and one clock after a set). The clear is swept
+    from S - 3 to S + 3 with DROP clear and with DROP set before, the mask from 0 to DROP from S - 2 to S + 2 and
+    from DROP to 0 from S - 1 to S + 1; SWEEPECOVER fails the run if any of the 22 points is missed, and an S
+    that moves fails the point.
+
+    The other lines never move: VNO 2's record raises irq[2] (mask RECORD) before the sweeps and it must stay
+    high, and every line but irq[5] must stay as it is in every clock of the sweeps (IRQFIX). VNO 6, with a
+    clear mask, has a 'no detect' window between each two of VNO 5's, so its DROP sets and its line stays low.
+    At the end VNO 6 reads DROP, and clearing VNO 2's RECORD lowers irq[2]."""
+    base = _base()
+    rng = gen.rng_for('irq_drop_sweep/impairments')
+    car = _fast_carrier()
+    v5 = base.Vno(5, ring_base=0x10500000, ring_stride=3, plan_base=0, plan_cap=32, irq_mask=DROP)
+    v6 = base.Vno(6, ring_base=0x10600000, ring_stride=3, plan_base=64, plan_cap=32, irq_mask=0)
+    v2 = base.Vno(2, ring_base=0x10200000, ring_stride=3, plan_base=128, plan_cap=4, irq_mask=RECORD)
+    points = _sweep_points()
+    slots = [gen.Slot(0, 2, FIRST, SHORT_SYMBOLS, 0x08)]
+    sends = [base.Transmit(impairment=_impairment(rng))]
+    ops = [(0, 0, [_allow(0x04)]),
+           (0, FIRST + SPACING - 100, [_poll(_prod(2), 1, 0xFFFF), _wait(16), _irq(0x04),
+                                       _r(IRQ_REG, 0x04), _allow(0x24), _fix(0xDF, 0x04)])]
+    status_set = False
+    for k, point in enumerate(points):
+        start = FIRST + SPACING + DROP_SPACING * (k + 1)
+        slots.append(gen.Slot(0, 5, start, SHORT_SYMBOLS, 0x08))
+        sends.append(base.Transmit(present=False))
+        slots.append(gen.Slot(0, 6, start + DROP_SPACING // 2, SHORT_SYMBOLS, 0x08))
+        sends.append(base.Transmit(present=False))
+        lines, status_set = _sweep_lines(1, 5, 0, 2, W1C, point, status_set)
+        ops.append((0, start - 100, lines))
+    end = FIRST + SPACING + DROP_SPACING * (len(points) + 1)
+    ops.append((0, end - 100, _sweep_covers(1, 2) + [
+        _r(_status(6), DROP, STATUS_MASK), _r(base.stat_reg(5, records.EVT_DROP['no_detect']), len(points)),
+        _w(_status(5), W1C), _w(_mask(5), DROP), _r(_status(5), 0, STATUS_MASK), _fix(0, 0), _irq(0x04),
+        _wi(_status(2), RECORD, 0x04, 0), _r(IRQ_REG, 0), _allow(0)]))
+    phase = base.Phase(superframe_symbols=end + 400, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('irq_drop_sweep', outcomes, {2: ['record'], 5: ['no_detect'] * len(points),
+                                                      6: ['no_detect'] * len(points)})
+
+    return base.Scenario('irq_drop_sweep', [car], [v5, v6, v2], {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma,
+                         late_ops=ops, check=check)
+
+
+def irq_bus_error_sweep():
+    """A write of one to VNO_STATUS.BUS_ERROR and a VNO_IRQ_MASK write of the BUS_ERROR bit, swept over the clock
+    S in which an error response sets BUS_ERROR for VNO 3.
+
+    VNO 3's write responses are held, and before each record the memory model is told to answer the first
+    burst of the record with SLVERR. The op releases the held responses and places the write against the last
+    of them, as irq_clear_sweep does for RECORD; the first record calibrates the distance from the last
+    response to S (mask BUS_ERROR, the bit clear before). Each point is checked against the rules of the
+    specification on irq[3] and on RECORD and BUS_ERROR in the status read after it; DROP (the 'bus error' drop
+    of the record) is left out of that comparison and masked, because it sets when the record is released.
+    The sweep covers the clear from S - 3 to S + 3 with BUS_ERROR clear and set before, the mask from 0 to
+    BUS_ERROR from S - 2 to S + 2 and back from S - 1 to S + 1. After each point the status reads DROP and
+    HALTED, RING_PROD stays 0, DROP is cleared and RESTART clears HALTED before the next record. Every record
+    of the sweep is lost to its error response (the model counts 23 'bus error' drops), and a last record,
+    its responses released, is written as record 0 and sets RECORD without raising irq[3].
+
+    irq[2] is raised by a record of VNO 2 before the sweeps and must stay high, and every line but irq[3] must
+    stay as it is in every clock from then until the end (IRQFIX)."""
+    base = _base()
+    rng = gen.rng_for('irq_bus_error_sweep/impairments')
+    car = _fast_carrier()
+    v3 = base.Vno(3, ring_base=0x10300000, ring_log2=5, ring_stride=3, plan_base=0, plan_cap=32,
+                  irq_mask=BUS_ERROR)
+    v2 = base.Vno(2, ring_base=0x10200000, ring_stride=3, plan_base=64, plan_cap=4, irq_mask=RECORD)
+    s3 = _status(3)
+    ctrl3 = base.vno_reg(3, base.VNO_CTRL)
+    points = _sweep_points()
+    n = _responses(v3, 0)       # every record of the sweep is written as SEQ 0, because RING_PROD stays at 0
+    slots = [gen.Slot(0, 2, FIRST, SHORT_SYMBOLS, 0x08)]
+    ops = [(0, 0, [_allow(0x04), _hold(3)]),
+           (0, FIRST + SPACING - 100, [_poll(_prod(2), 1, 0xFFFF), _wait(16), _irq(0x04),
+                                       _r(IRQ_REG, 0x04), _allow(0x0C), _fix(0xF7, 0x04)])]
+    status_set = False
+    for k, point in enumerate(points):
+        start = FIRST + SPACING * (k + 2)
+        slots.append(gen.Slot(0, 3, start, SHORT_SYMBOLS, 0x08))
+        lines, status_set = _sweep_lines(0, 3, n, 1, RECORD | BUS_ERROR, point, status_set)
+        lines = [_berr(3, 1)] + lines + [
+            _poll(s3, DROP | HALTED, DROP | HALTED), _r(_prod(3), 0, 0xFFFF), _w(s3, DROP), _w(ctrl3, 3),
+            _poll(s3, 0, HALTED)]
+        ops.append((0, start - 100, lines))
+    last = FIRST + SPACING * (len(points) + 2)
+    slots.append(gen.Slot(0, 3, last, SHORT_SYMBOLS, 0x08))
+    ops.append((0, last - 100, _sweep_covers(0, 1) + [
+        _w(s3, W1C), _w(_mask(3), BUS_ERROR), _r(s3, 0, STATUS_MASK), _release(3)]))
+    ops.append((0, last + SPACING - 100, [
+        _poll(_prod(3), 1, 0xFFFF), _wait(16), _r(s3, RECORD, STATUS_MASK),
+        _r(base.stat_reg(3, records.EVT_DROP['bus_error']), len(points)), _fix(0, 0), _irq(0x04),
+        _wi(_status(2), RECORD, 0x04, 0), _r(IRQ_REG, 0), _allow(0)]))
+    sends = [base.Transmit(impairment=_impairment(rng)) for _ in slots]
+    phase = base.Phase(superframe_symbols=last + SPACING + 400, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('irq_bus_error_sweep', outcomes, {2: ['record'], 3: ['record'] * (len(points) + 1)})
+        if len(back.records.get(3, [])) != 1:
+            raise ValueError('irq_bus_error_sweep: the model keeps %d records of VNO 3' % len(back.records.get(3, [])))
+        if back.stats.get((3, records.EVT_DROP['bus_error']), 0) != len(points):
+            raise ValueError('irq_bus_error_sweep: the model counts %d bus errors' % back.stats.get(
+                (3, records.EVT_DROP['bus_error']), 0))
+
+    return base.Scenario('irq_bus_error_sweep', [car], [v3, v2], {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma,
+                         lost_records={3: len(points)}, late_ops=ops, check=check)
+
+
 # B: EXACT QUOTA DROPS
 
 # VNO 1's bursts in plan order: (long code, quota written before the burst or None)
@@ -481,5 +680,7 @@ SCENARIOS = {
     'irq_mask': irq_mask,
     'irq_clear_sweep': irq_clear_sweep,
     'irq_bus_error': irq_bus_error,
+    'irq_drop_sweep': irq_drop_sweep,
+    'irq_bus_error_sweep': irq_bus_error_sweep,
     'quota_exact': quota_exact,
 }

@@ -33,7 +33,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Features that work today
 
-- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (36 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
+- The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, with records, statistics and window counts bit-exact against the reference model (38 top-level scenarios in `dv/tests.txt`). `dv/top/run_buses.sh` compares every bus between units for one scenario and is not part of `make test`.
 - A plan of 1,024 active slots in one superframe (`full_plan`, a known issue below) and the 48-bit timestamp through its wrap (`timestamp_wrap`).
 - QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144). Every default code appears in the records of the random top-level scenarios.
 - Drops counted once each: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
@@ -45,7 +45,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 - Bus-functional models of the ADC (with gaps in valid), the timing source and the APB4 manager (`dv/common`), next to the AXI memory model.
 - A ship-motion channel (Doppler ramp and oscillator phase noise at 14 GHz) in trk unit seeds and top-level scenarios.
 - Directed tests of every pair of requests that meet on one register or resource in the same clock (`doc/interface.rst`, "Requests that meet").
-- Directed top-level tests of the per-VNO interrupt (`dv/model/dbd_model/scen_irq.py`): each of the 8 lines raised only by its own VNO's record or drop, the line under the mask, W1C clears, a status clear and a mask write swept over the clock in which a record sets RECORD, and SLVERR with halt and RESTART. `quota_exact` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
+- Directed top-level tests of the per-VNO interrupt (`dv/model/dbd_model/scen_irq.py`): each of the 8 lines raised only by its own VNO's record or drop, the line under the mask, W1C clears, and SLVERR with halt and RESTART. A status clear (from 3 clocks before to 3 after, with the bit clear and set before) and a mask write (from 2 before to 2 after, and back from 1 before to 1 after) are swept over the clock in which a record sets RECORD (`irq_clear_sweep`, `irq_mask`), a 'no detect' drop sets DROP (`irq_drop_sweep`) and an injected SLVERR sets BUS_ERROR (`irq_bus_error_sweep`), the two latter with every other line held in every clock of the sweep, one of them high. `quota_exact` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
 ## Layout
 
@@ -76,7 +76,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Results
 
-Every figure names the target that produced it. The CI targets were run by `.ci/run` on a clean clone of this revision, held to two cores with `taskset -c 0,1` while layout runs used the other six. Synthesis and layout ran on copies of the sources on the same eight-core machine. The commits after that clone change documents, the layout configuration, the synthesis scripts and the `synth` target of the Makefile only.
+Every figure names the target that produced it. The CI targets were run by `.ci/run` on a clean clone of this revision, held to two cores with `taskset -c 0,1` while layout runs used the other six. Synthesis and layout ran on copies of the sources on the same eight-core machine. The commits after that clone change documents, the layout configuration, the synthesis scripts and the `synth` target of the Makefile only, and add the top-level scenarios `irq_drop_sweep` and `irq_bus_error_sweep` with their testbench operations, which that run did not include (they and the four earlier interrupt scenarios pass with `scripts/run_top.sh`).
 
 | Check | Target | Result |
 |---|---|---|
@@ -226,7 +226,7 @@ The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revi
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. The model gives the overruns after admission as possible, not sure, and `random_north_sea` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
-- Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`) find the clock in which RECORD sets from the `irq` port, so they rest on the specified one-clock delay from status to line, and they sweep RECORD only, not DROP or BUS_ERROR. The unit checkers' cover points, such as `c_loop_depth_max`, are counted in each run's data but `make coverage` lists only the cover points of the top. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`, `irq_drop_sweep`, `irq_bus_error_sweep`) find the clock in which RECORD, DROP or BUS_ERROR sets from the `irq` port, so they rest on the specified one-clock delay from status to line. DROP is swept on 'no detect' drops only, whose clock `irq_drop_sweep` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons; the DROP that the 'bus error' drop sets in `irq_bus_error_sweep` is masked and left out of its comparison. The unit checkers' cover points, such as `c_loop_depth_max`, are counted in each run's data but `make coverage` lists only the cover points of the top. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
