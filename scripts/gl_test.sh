@@ -26,7 +26,7 @@ mkdir -p "$out/$scenario"
 scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_test $unit: netlist"; exit 1; }
 
 # every cell of the netlist needs a model
-missing=$(grep -o '^  sg13g2_[a-z0-9_]* ' "$out/netlist.v" | sort -u | awk '{print $1}' \
+missing=$(grep -o '^ *sg13g2_[a-z0-9_]* ' "$out/netlist.v" | awk '{print $1}' | sort -u \
   | grep -vxF -f <(grep -o '^module sg13g2_[a-z0-9_]*' dv/gl/sg13g2_cells.v | awk '{print $2}'))
 [ -z "$missing" ] || { echo "FAIL gl_test $unit: no model for $missing"; exit 1; }
 
