@@ -86,10 +86,10 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.2% of branches, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit, `dv/cover_holes.txt` lists none |
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons (1,994 s on 2 cores) |
-| Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
-| Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass on an earlier revision, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB; not run on this revision |
-| Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine) |
-| Gate level, `one_carrier_qpsk`, whole block without buffers (1,057,684 instances) | `make gl_test GL_BUFFERS=0` | not finished. A flat Verilator build ran out of 9 GB, so the script now builds one Verilator library per unit; the hdr and btp libraries were built (380 s and 486 s, 0.43 GB each), the other nine, the testbench build and the run were not reached |
+| Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the unit netlists of this revision |
+| Gate level, reset from X, whole block without buffers (1,081,517 cells) | `make gl_reset GL_BUFFERS=0 GL_MEM_GB=11` | fail on this revision: the Icarus build (`ivl`) stopped on a failed allocation at the 11 GB limit after 180 s, with a peak resident size of 11.0 GB, so the simulation did not run (buffer removal took 242 s before it). An earlier revision of 1,057,562 cells passed under the 16 GB default (build 1,382 s, run 1,327 s, over 9 GB) |
+| Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine); not run on the unit netlists of this revision |
+| Gate level, `one_carrier_qpsk`, whole block without buffers (1,081,517 cells, 102 macros) | `make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11` | pass, 455 checks, 8 AXI bursts, 326 APB accesses. The 11 unit libraries took 3,338 s (ddc 900 s, det 721 s, mf 393 s, trk 311 s, lre 282 s, ldpc 194 s, dmp 177 s, out 141 s, sch 122 s, hdr 51 s, btp 46 s), the testbench build 23 s and the run 2,385 s (61 MB). 8,157 s of CPU in all. Peak memory 6.2 GB in one process and 10.8 GB summed over the processes of the det build (5 s samples) |
 
 | Requirement target | Target | Measured |
 |---|---|---|
@@ -214,7 +214,7 @@ The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revi
 ## Known issues
 
 - Layout: no unit finished `make pnr` on this revision, so the release checks of layout are not met. hdr and btp reached detailed routing. Its first iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, although global routing had used 12% to 23% of Metal2 and Metal3 with no overflow, and the routers needed 105 minutes (hdr reached 0 violations in its fourth iteration) or more (btp still had 2,436 in its third) on three threads each. The cause of the many first-iteration violations was not found. btp has -0.24 ns after global routing from the `cfg_addr` input through the scan logic into `u_scan.scan_index`, under the 30% input budget (inside the block `make synth` gives btp +2.66 ns). This is btp's second attempt, after -0.14 ns on the `cfg_car_cps` path in the first, which DR-51 removed. A register stage on btp's configuration port would remove this path. sch stopped in global routing with congestion around its 12 macros (551 overflow at 6.8% total usage) in its second attempt, and its best figure stays +0.01 ns after clock-tree synthesis from the first (+0.31 ns in this one). ldpc's global routing stopped with GRT-0183 in the reroute after its post-route repair, and the run resumed without that repair (`SKIP_INCREMENTAL_REPAIR_UNITS` in `syn/config.mk`) had not finished. ddc and out were not started, and out's RTL has changed since its last run (DR-55). The one finished run, det_regs, was made on an earlier revision with the same sources, and its folder is not on this machine, so `make pnr_report` fails until it runs again. The sub-unit runs of mf, det, lre, trk and dmp were not started on this revision.
-- Gate level: neither check ran on this revision, because each needs more than 9 GB and hours of one core, which the layout runs did not leave free. `one_carrier_qpsk` has never run on the whole-block netlist: a flat Verilator build needs more than 9 GB, so `make gl_test` builds one library per unit (about two CPU hours in all), of which only hdr and btp were built, and the link and run of the libraries have not been exercised. The reset check from X (`make gl_reset`) passed on the whole block of an earlier revision without its buffers; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
+- Gate level: the whole block has no reset check from X on this revision. `make gl_reset GL_BUFFERS=0` stopped in the Icarus build at the 11 GB that the shared machine can spare (`GL_MEM_GB=11`). The block without buffers has 1,081,517 cells on this revision, 2.3% more than on the revision that passed under the 16 GB default, whose peak was not recorded. The buffered block (2,406,292 cells) would need about 19 GB at 8 KB per cell. `one_carrier_qpsk` passes on the whole-block netlist without buffers, built as one Verilator library per unit, and neither check was run on the unit netlists of this revision. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and the testbench watchdog, and has no time limit of its own.
 - Timing: the whole-block step of `make synth` ran on this revision before DR-54 and DR-55, and the final figures of det and out are their unit runs with the paths between units against the unit models. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
