@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path. Not met: the layout runs of `make pnr` have not all finished, the synthesized netlist has not run `one_carrier_qpsk` nor the reset check from X on this revision, and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path. The synthesized netlist of the whole block passes `one_carrier_qpsk` (`make gl_test`). Not met: of the layout runs of `make pnr` only btp meets every check (hdr misses hold by 0.10 ns on three SRAM pins, the other units have no finished run on this revision), the reset check from X on the whole-block netlist did not fit the memory left beside the layouts, and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
 
 ## Features that work today
 
@@ -191,29 +191,19 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
-| det_regs | full | 5619 | 0.104 | 0 | 0 | 3.773 | 0.389 | 4.561 | 0.164 |
+| hdr | full | 30570 | 0.501 | 0 | 0 | 1.058 | -0.101 | 5.574 | -0.056 |
+| btp | full | 21168 | 0.345 | 0 | 0 | 0.461 | 0.111 | 5.268 | 0.154 |
 <!-- pnr table end -->
 
-The table above holds det_regs (the det unit's UW table, configuration port and event merge), whose run was made on an earlier revision with the same det_regs sources and constraints and meets every check of `make pnr`. Its run folder is not on the machine of this revision, so `make pnr_report` fails on it until it runs again.
+The table was written by `make pnr_report` on a copy of this revision, where both runs were made with `make pnr` (three threads each, two runs at a time, about 115 minutes each, of which 85 in detailed routing). btp meets every check of `make pnr`. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This is the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
 
-On this revision six runs were started, three at a time on six cores, beside the CI run: hdr, btp, ldpc, sch, ddc and out, each the whole unit (at a reduced size where the table above says). None had finished `make pnr` when this revision was written up. Their state then:
+In both runs the first detailed-routing iteration left 14,043 (hdr) and 12,942 (btp) violations, nearly all Metal2 spacing and shorts, from global routes with 14% to 28% usage of Metal2 and Metal3, no overflow and Metal4 and Metal5 below 2%. The router cleared them in its fourth iteration (298 and 412 left after the third, 1 and 2 after the fourth). Keeping 30% of Metal2 and 20% of the upper layers free in global routing (`syn/fastroute.tcl`) moved almost no wire onto Metal4 and Metal5. The first-iteration violations fell by 9% (hdr) and 12% (btp) from the runs before it, which also differ in their RTL, so the setting is not shown to be the cause.
 
-| Run | Size | Instances at floorplan | Last stage reached | Setup from the flow's report (ns) | Slack taken after |
-|---|---|---|---|---|---|
-| hdr | whole | 23,634 | detailed routing reached 0 violations in its fourth iteration (105 minutes); antenna repair (9 violations) and its reroute were running | +0.23 | global routing |
-| btp | whole | 18,220 | detailed routing, third iteration, 2,436 violations left | -0.24 | global routing |
-| ldpc | 8 lanes | 32,138 | global routing stopped with GRT-0183 (heap underflow in 3D maze routing) in the reroute after its repair, resumed without that repair and not finished | +0.61 | clock-tree synthesis |
-| sch | 32 descriptors | 18,941 | global routing stopped with GRT-0116, congestion around its 12 macros (551 overflow at 6.8% usage) | +0.31 | clock-tree synthesis |
-| ddc | 1 slot, 1 stage | | not started | | |
-| out | 2 VNOs, 2 carriers | | not started | | |
-
-hdr and btp are the second attempts of their units, now with DR-50 and DR-51. Both detailed routes started from global routes with 12% to 23% usage of Metal2 and Metal3 and no overflow, yet the first detailed-routing iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, and each later iteration removed only part of them. Their cause was not found (Known issues).
-
-The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revision (stopped in routing or earlier) and were not started again: mf_farrow, det_interp, lre_derot, trk_store, trk_rd_sched, dmp_stage, det_taps and det_sym, with mf_ctl, mf_rrc, det_metric, det_acq, det_samp, det_ctx, det_gardner, det_buf, det_winq, lre_buf, lre_ctrl, lre_corr, lre_weigh, lre_phase, trk_est, trk_rot, trk_wr, trk_rd_burst, trk_rd_hdr, trk_rd_req, dmp_proj, dmp_metric and dmp_demap synthesized by the flow only. Since then det_buf (DR-54) and the trk reader and estimator (DR-53) have changed.
+On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree synthesis gave +0.23 ns, and it was in global routing when this revision was written up. sch, ldpc and ddc were not started again on this revision, and the sub-unit runs of mf, det, lre, trk and dmp were not started on this revision either (their last runs were made on an earlier revision and stopped in routing or earlier). Their best figures are in the known issues.
 
 ## Known issues
 
-- Layout: no unit finished `make pnr` on this revision, so the release checks of layout are not met. hdr and btp reached detailed routing. Its first iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, although global routing had used 12% to 23% of Metal2 and Metal3 with no overflow, and the routers needed 105 minutes (hdr reached 0 violations in its fourth iteration) or more (btp still had 2,436 in its third) on three threads each. The cause of the many first-iteration violations was not found. btp has -0.24 ns after global routing from the `cfg_addr` input through the scan logic into `u_scan.scan_index`, under the 30% input budget (inside the block `make synth` gives btp +2.66 ns). This is btp's second attempt, after -0.14 ns on the `cfg_car_cps` path in the first, which DR-51 removed. A register stage on btp's configuration port would remove this path. sch stopped in global routing with congestion around its 12 macros (551 overflow at 6.8% total usage) in its second attempt, and its best figure stays +0.01 ns after clock-tree synthesis from the first (+0.31 ns in this one). ldpc's global routing stopped with GRT-0183 in the reroute after its post-route repair, and the run resumed without that repair (`SKIP_INCREMENTAL_REPAIR_UNITS` in `syn/config.mk`) had not finished. ddc and out were not started, and out's RTL has changed since its last run (DR-55). The one finished run, det_regs, was made on an earlier revision with the same sources, and its folder is not on this machine, so `make pnr_report` fails until it runs again. The sub-unit runs of mf, det, lre, trk and dmp were not started on this revision.
+- Layout: only btp meets every check of `make pnr` on this revision, so the release checks of layout are not met. hdr, in its third attempt, is routed with no DRC violation and meets setup (+1.06 ns), but misses hold by 0.10 ns at the slow corner and 0.06 ns at the fast one on three input pins of its 256 x 32 two-port SRAM (`u_soft_ram`), which is its best figure. The flow repairs hold only before detailed routing, on estimated wires, so a hold repair after detailed routing or a wider hold margin for that macro's pins would be needed, and neither was run. out (2 VNOs, 2 carriers) was in global routing at write-up, with +0.23 ns after clock-tree synthesis. sch and ldpc were not run again after their second attempts: sch's best figure is +0.01 ns after clock-tree synthesis (its second run stopped in global routing with congestion around its 12 macros, 551 overflow at 6.8% usage, and `syn/config.mk` now gives it the platform's 40 um macro halo and a 30% core utilization, which no run has tried), and ldpc's is +0.61 ns after clock-tree synthesis (its global routing stopped with GRT-0183 in the reroute after repair, and the resumed run without that repair did not finish). ddc (1 slot, 1 stage) was never run whole. The sub-unit runs of mf, det, lre, trk and dmp were not run on this revision. Of them det_regs met every check on an earlier revision with the same sources, but its run folder is not on this machine. Each detailed route of this revision's runs took about 85 minutes on three threads, from about 13,000 Metal2 violations in its first iteration.
 - Gate level: the whole block has no reset check from X on this revision. `make gl_reset GL_BUFFERS=0` stopped in the Icarus build at the 11 GB that the shared machine can spare (`GL_MEM_GB=11`). The block without buffers has 1,081,517 cells on this revision, 2.3% more than on the revision that passed under the 16 GB default, whose peak was not recorded. The buffered block (2,406,292 cells) would need about 19 GB at 8 KB per cell. `one_carrier_qpsk` passes on the whole-block netlist without buffers, built as one Verilator library per unit, and neither check was run on the unit netlists of this revision. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and the testbench watchdog, and has no time limit of its own.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
