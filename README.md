@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path. The synthesized netlist of the whole block passes `one_carrier_qpsk` (`make gl_test`). Not met: of the layout runs of `make pnr` only btp meets every check (hdr misses hold by 0.10 ns on three SRAM pins, the other units have no finished run on this revision), the reset check from X on the whole-block netlist did not fit the memory left beside the layouts, and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path. The synthesized netlist of the whole block passes `one_carrier_qpsk` (`make gl_test`) and leaves reset from X with every control output known (`make gl_reset`). Not met: of the layout runs of `make pnr` only btp meets every check (hdr misses hold by 0.10 ns on three SRAM pins, the other units have no finished run on this revision), and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
 
 ## Features that work today
 
@@ -87,7 +87,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons (1,994 s on 2 cores) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the unit netlists of this revision |
-| Gate level, reset from X, whole block without buffers (1,081,517 cells) | `make gl_reset GL_BUFFERS=0 GL_MEM_GB=11` | fail on this revision: the Icarus build (`ivl`) stopped on a failed allocation at the 11 GB limit after 180 s, with a peak resident size of 11.0 GB, so the simulation did not run (buffer removal took 242 s before it). An earlier revision of 1,057,562 cells passed under the 16 GB default (build 1,382 s, run 1,327 s, over 9 GB) |
+| Gate level, reset from X, whole block without buffers (1,081,517 cells) | `make gl_reset GL_BUFFERS=0` | pass on this revision: control outputs known in reset and for 64 clocks after, ID read back. Icarus build 166 s, run 148 s, peak resident size 12.0 GB under the 16 GB default limit (buffer removal done before). A first run at `GL_MEM_GB=11` stopped in the Icarus build on a failed allocation |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine); not run on the unit netlists of this revision |
 | Gate level, `one_carrier_qpsk`, whole block without buffers (1,081,517 cells, 102 macros) | `make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11` | pass, 455 checks, 8 AXI bursts, 326 APB accesses. The 11 unit libraries took 3,338 s (ddc 900 s, det 721 s, mf 393 s, trk 311 s, lre 282 s, ldpc 194 s, dmp 177 s, out 141 s, sch 122 s, hdr 51 s, btp 46 s), the testbench build 23 s and the run 2,385 s (61 MB). 8,157 s of CPU in all. Peak memory 6.2 GB in one process and 10.8 GB summed over the processes of the det build (5 s samples) |
 
@@ -204,7 +204,7 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 ## Known issues
 
 - Layout: only btp meets every check of `make pnr` on this revision, so the release checks of layout are not met. hdr, in its third attempt, is routed with no DRC violation and meets setup (+1.06 ns), but misses hold by 0.10 ns at the slow corner and 0.06 ns at the fast one on three input pins of its 256 x 32 two-port SRAM (`u_soft_ram`), which is its best figure. The flow repairs hold only before detailed routing, on estimated wires, so a hold repair after detailed routing or a wider hold margin for that macro's pins would be needed, and neither was run. out (2 VNOs, 2 carriers) was in global routing at write-up, with +0.23 ns after clock-tree synthesis. sch and ldpc were not run again after their second attempts: sch's best figure is +0.01 ns after clock-tree synthesis (its second run stopped in global routing with congestion around its 12 macros, 551 overflow at 6.8% usage, and `syn/config.mk` now gives it the platform's 40 um macro halo and a 30% core utilization, which no run has tried), and ldpc's is +0.61 ns after clock-tree synthesis (its global routing stopped with GRT-0183 in the reroute after repair, and the resumed run without that repair did not finish). ddc (1 slot, 1 stage) was never run whole. The sub-unit runs of mf, det, lre, trk and dmp were not run on this revision. Of them det_regs met every check on an earlier revision with the same sources, but its run folder is not on this machine. Each detailed route of this revision's runs took about 85 minutes on three threads, from about 13,000 Metal2 violations in its first iteration.
-- Gate level: the whole block has no reset check from X on this revision. `make gl_reset GL_BUFFERS=0` stopped in the Icarus build at the 11 GB that the shared machine can spare (`GL_MEM_GB=11`). The block without buffers has 1,081,517 cells on this revision, 2.3% more than on the revision that passed under the 16 GB default, whose peak was not recorded. The buffered block (2,406,292 cells) would need about 19 GB at 8 KB per cell. `one_carrier_qpsk` passes on the whole-block netlist without buffers, built as one Verilator library per unit, and neither check was run on the unit netlists of this revision. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and the testbench watchdog, and has no time limit of its own.
+- Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and the testbench watchdog, and has no time limit of its own.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
