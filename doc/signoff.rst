@@ -104,12 +104,9 @@ What they do not check
 Results
 -------
 
-Every unit netlist of this revision passes ``make gl_reset`` inside the RTL top.
-``make gl_test`` was run on the hdr and btp netlists and passes, with every record, counter and producer index compared with the model.
-The other nine units were not run through ``make gl_test``, because a Verilator build took about 40 minutes even for these two small netlists while the machine also ran layouts (a load average near 40 on 8 cores), and the larger units would take many hours.
-The whole block passes ``make gl_reset GL_BUFFERS=0``.
-``make gl_test GL_BUFFERS=0`` on the whole block has not finished. Its libraries for hdr and btp were built from the netlists of this revision with the commands and flags of the script, and the other nine libraries, the testbench build and the run were not reached.
-The two libraries took 6 and 10 ms of CPU time per cell (hdr and btp), so the eleven libraries need roughly two CPU hours. Each job got about a quarter of a CPU on the loaded machine, so the build alone would take about eight hours there.
+On this revision the whole block passes both checks without its buffers: ``make gl_reset GL_BUFFERS=0`` and ``make gl_test GL_BUFFERS=0``, the latter with every record, counter and producer index of ``one_carrier_qpsk`` compared with the model.
+The unit rows of the table were run on the unit netlists of an earlier revision and were not run again on this one.
+``make gl_test`` builds one Verilator library per unit, because a flat build of the whole block ran out of a 9 GB limit.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
 .. list-table::
@@ -200,11 +197,11 @@ Memory is the peak resident size of the run, build times include the netlist wra
      - 158 s
      - 2.1 GB
    * - ``make gl_reset GL_BUFFERS=0`` (whole block)
-     - top, 1,057,562 cells without buffers
+     - top, 1,081,517 cells without buffers
      - pass
-     - 1,382 s
-     - 1,327 s
-     - over 9 GB in the build (peak not recorded)
+     - 166 s
+     - 148 s
+     - 12.0 GB
    * - ``make gl_test GL_UNIT=hdr``
      - hdr, 22,203 cells
      - pass, 455 checks, 8 AXI bursts
@@ -217,27 +214,26 @@ Memory is the peak resident size of the run, build times include the netlist wra
      - 2,390 s
      - 127 s
      - 0.7 GB
-   * - ``make gl_test GL_BUFFERS=0`` (whole block)
-     - top, 1,057,684 cell and macro instances without buffers
-     - not finished, hdr and btp libraries built
-     - hdr library 380 s, btp library 486 s
-     - not reached
-     - 0.43 GB per library
+   * - ``make gl_test GL_BUFFERS=0 GL_JOBS=3`` (whole block)
+     - top, 1,081,517 cells and 102 macros without buffers
+     - pass, 455 checks, 8 AXI bursts
+     - 3,338 s for the 11 libraries (ddc 900 s), 23 s for the testbench
+     - 2,385 s
+     - 6.2 GB in the largest build process, 61 MB in the run
 
-The test netlists were written by ``make synth`` on this revision.
-The btp, dmp and ldpc netlists have changed since, with their RTL, and the unit rows above were not run again on them. The other eight unit netlists are unchanged.
-The hdr build of ``make gl_test`` finished, but the script failed after it because it was edited during the run, so the simulation was started by hand with the command and seed of the script.
+The unit netlists of the earlier revision were written by ``make synth`` there, and every unit has changed since.
+The whole-block netlist is this revision's.
 
 Memory and the whole block
 --------------------------
 
-Icarus needs about 8 KB per cell of a buffered netlist (ddc, det and mf, after the RTL part of about 0.3 GB), so the whole block of 2.27 million cells would need about 18 GB.
+Icarus needs about 8 KB per cell of a buffered netlist (ddc, det and mf, after the RTL part of about 0.3 GB), so the whole block of 2.41 million cells would need about 19 GB.
 That is more than the 16 GB limit of the scripts and more than the machine had free while layouts ran.
 The build (``ivl``) holds the peak, and the simulation needs about a third of it.
 
 Buffers are 54% of the cells of the units (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
 Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell, and the block linked without buffers (``scripts/gl_unbuffer.sh top``) has 1,057,562 cells, so it is expected to need about 10.5 GB.
-The run passes: the build held over 9 GB when last sampled and the simulation under 2 GB. The buffered block has not been run.
+On this revision the block without buffers has 1,081,517 cells and its build peaked at 12.0 GB, so a limit of 11 GB is too small. The buffered block has not been run.
 
 Verilator runs into the same limit on the block without buffers:
 
