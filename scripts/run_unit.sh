@@ -35,19 +35,21 @@ fi
 
 # verilator binary, assertions on, random initial state; one build serves every seed
 seed=$(( $(printf "%s" "$seed_name" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
+# Functions are split at 200 statements, because gcc takes minutes on the long evaluation functions of
+# some benches (the RAM wrapper bench's took 250 s in one file); the model and its counters are the same.
 # a meet_<unit> bench builds against the RTL list of <unit>
 rtl_list=rtl/$unit.f
 case $unit in meet_*) rtl_list=rtl/${unit#meet_}.f ;; esac
 (
   flock 9
   sources=$(cat "$rtl_list" "dv/unit/$unit/tb.f")
-  # rebuild when the sources differ from the last build, whatever the file times say
-  digest=$(cat $sources rtl/include/*.vh | md5sum | cut -d" " -f1)
+  # rebuild when the sources or this script differ from the last build, whatever the file times say
+  digest=$(cat $sources rtl/include/*.vh scripts/run_unit.sh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_$unit" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
     rm -f "$obj/sources.md5"
     verilator --binary --timing --assert -j "$(nproc)" -O2 \
       -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique "${cov_build[@]}" \
+      --x-assign unique --x-initial unique "${cov_build[@]}" --output-split-cfuncs 200 \
       -Irtl/include -Idv/common \
       --top-module "tb_$unit" -Mdir "$obj" \
       -f "$rtl_list" -f "dv/unit/$unit/tb.f" \
