@@ -30,6 +30,7 @@ PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out
   || { tail -20 "$out/model.log"; echo "FAIL top $scenario: model"; exit 1; }
 
 # one build shared by every scenario, guarded against parallel runs
+. scripts/ccache_env.sh
 (
   flock 9
   # rebuild when the sources differ from the last build, whatever the file times say

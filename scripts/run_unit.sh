@@ -37,6 +37,7 @@ fi
 seed=$(( $(printf "%s" "$seed_name" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
 # Functions are split at 200 statements, because gcc takes minutes on the long evaluation functions of
 # some benches (the RAM wrapper bench's took 250 s in one file); the model and its counters are the same.
+. scripts/ccache_env.sh
 # a meet_<unit> bench builds against the RTL list of <unit>
 rtl_list=rtl/$unit.f
 case $unit in meet_*) rtl_list=rtl/${unit#meet_}.f ;; esac
