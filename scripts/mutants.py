@@ -16,6 +16,30 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 WORK = os.path.join(ROOT, 'build', 'mutants')
 PROOFS = os.path.join(ROOT, 'dv', 'mutants')
 PROOF_SECONDS = 1800
+# One mutant per core at once, each build with an equal share of the cores as make jobs: a build's
+# verilation and link and the test run use one core, so one mutant at a time leaves the other idle.
+CORES = len(os.sched_getaffinity(0))
+JOBS = max(1, int(os.environ.get('MUTANT_JOBS', CORES)))
+
+
+def build_env():
+    # Mutants of one unit differ in one line, so most of their generated C++ is the same: the copies
+    # share one compiler cache (scripts/ccache_env.sh), with paths taken relative to build/mutants.
+    return dict(os.environ, BUILD_JOBS=str(max(1, CORES // JOBS)),
+                CCACHE_DIR=os.path.join(WORK, 'ccache'), CCACHE_BASEDIR=WORK)
+
+
+def order(selected):
+    """The start order: mutants with a proof first, because the proof of a survivor takes minutes,
+    then the first mutant of each other unit, which fills the compiler cache for that unit, then the rest."""
+    proofs = [r for r in selected if os.path.exists(os.path.join(PROOFS, r['id'] + '.eqy'))]
+    first, rest, seen = [], [], set(r['unit'] for r in proofs)
+    for row in selected:
+        if row in proofs:
+            continue
+        (rest if row['unit'] in seen else first).append(row)
+        seen.add(row['unit'])
+    return proofs + first + rest
 
 
 def rows():
@@ -82,7 +106,7 @@ def run(row):
     unit, seed = row['test'].split(':')
     with open(os.path.join(copy, 'run.txt'), 'w') as log:
         result = subprocess.run([os.path.join(copy, 'scripts', 'run_unit.sh'), unit, seed],
-                                stdout=log, stderr=subprocess.STDOUT)
+                                stdout=log, stderr=subprocess.STDOUT, env=build_env())
     output = open(os.path.join(copy, 'run.txt')).read()
     if 'FAIL %s: build' % unit in output:
         return row, 'no build'
@@ -106,13 +130,15 @@ def main():
     selected = [r for r in rows() if not units or r['unit'] in units]
     waivers = [r['id'] for r in rows() if r['waiver'].startswith('waiver: ')]
     os.makedirs(WORK, exist_ok=True)
-    jobs = max(1, len(os.sched_getaffinity(0)) // 2)
     bad = 0
     if len(waivers) > 2:
         print('more than two waivers: %s' % ' '.join(waivers))
         bad += 1
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        for row, result in pool.map(run, selected):
+    # Mutants run in the order of order(selected) and are reported in the order of the table.
+    with concurrent.futures.ThreadPoolExecutor(JOBS) as pool:
+        futures = {row['id']: pool.submit(run, row) for row in order(selected)}
+        for row in selected:
+            row, result = futures[row['id']].result()
             if result in ('survived', 'survived (proof failed)', 'no build', 'line gone'):
                 bad += 1
             print('%s\t%s\t%s\t%s' % (row['id'], row['unit'], row['test'], result), flush=True)

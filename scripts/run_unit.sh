@@ -37,6 +37,8 @@ fi
 seed=$(( $(printf "%s" "$seed_name" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
 # Functions are split at 200 statements, because gcc takes minutes on the long evaluation functions of
 # some benches (the RAM wrapper bench's took 250 s in one file); the model and its counters are the same.
+# BUILD_JOBS make jobs compile the C++ (default one per core; scripts/mutants.py runs builds side by side).
+build_jobs=${BUILD_JOBS:-$(nproc)}
 . scripts/ccache_env.sh
 # a meet_<unit> bench builds against the RTL list of <unit>
 rtl_list=rtl/$unit.f
@@ -48,7 +50,7 @@ case $unit in meet_*) rtl_list=rtl/${unit#meet_}.f ;; esac
   digest=$(cat $sources rtl/include/*.vh scripts/run_unit.sh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_$unit" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
     rm -f "$obj/sources.md5"
-    verilator --binary --timing --assert -j "$(nproc)" -O2 \
+    verilator --binary --timing --assert -j "$build_jobs" -O2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique "${cov_build[@]}" --output-split-cfuncs 200 \
       -Irtl/include -Idv/common \
