@@ -17,11 +17,31 @@ for sby in dv/formal/*.sby; do
   done
 done
 
+# RUN ORDER
+# The longest tasks start first, so that none starts last and runs alone: in one run on two cores
+# sby gave 247 process seconds for dbd_sch_order order, 150 for dbd_out reach, 108 for dbd_sch pages
+# and under 70 for each other task. The others follow in file order; the summary keeps file order.
+first=("dbd_sch_order order" "dbd_out reach" "dbd_sch pages")
+order=()
+for name in "${first[@]}"; do
+  for entry in "${tasks[@]}"; do
+    [ "${entry#* }" = "$name" ] && order+=("$entry")
+  done
+done
+is_first() {
+  local name
+  for name in "${first[@]}"; do [ "$1" = "$name" ] && return 0; done
+  return 1
+}
+for entry in "${tasks[@]}"; do
+  is_first "${entry#* }" || order+=("$entry")
+done
+
 # RUN
 start=$(date +%s)
 # sby returns 0 only when a task ends as its file expects, which for a reach task is a failed
 # check that shows the trace.
-printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -L 1 bash -c \
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -L 1 bash -c \
   'sby -f "$0" -d "build/formal/$1_$2" "$2" >"build/formal/$1_$2.log" 2>&1; echo $? >"build/formal/$1_$2.rc"'
 elapsed=$(( $(date +%s) - start ))
 
