@@ -24,8 +24,19 @@ run_one() {
 export -f run_one
 export root
 
-# Top-level runs start first because they are the longest.
-grep -v -E '^\s*(#|$)' dv/tests.txt | nl -ba -w4 -s' ' | awk '$2 == "top" { print; next } { rest[++n] = $0 } END { for (i = 1; i <= n; i++) print rest[i] }' | xargs -d '\n' -n 1 -P "$jobs" bash -c '
+# Start order: first the first test of every build (the top level's first), so that no test waits on
+# the lock of a build that another test is running while a core could work; then the other top-level
+# runs, because they are the longest; then the rest in list order. The summary keeps list order.
+start_order() {
+  awk '{
+    key = $2 == "unit" ? "unit " $3 : $2 == "top" ? "top" : "line " $1
+    if (!(key in seen)) {
+      seen[key] = 1
+      if ($2 == "top") builders = $0 "\n" builders; else builders = builders $0 "\n"
+    } else if ($2 == "top") tops = tops $0 "\n"; else rest = rest $0 "\n"
+  } END { printf "%s%s%s", builders, tops, rest }'
+}
+grep -v -E '^\s*(#|$)' dv/tests.txt | nl -ba -w4 -s' ' | start_order | xargs -d '\n' -n 1 -P "$jobs" bash -c '
   set -f
   set -- $1
   index=$1 kind=$2 name=$3 seed=$4
