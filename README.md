@@ -63,10 +63,10 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on `rtl/dbd_top.f` and every unit file list; any warning fails; waivers only in `rtl/dbd_lint.vlt` and `rtl/dbd_lint_slang.f`, one reason each |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every line of `dv/tests.txt`: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (`COVERAGE=0` leaves them out) |
+| `make test` | every line of `dv/tests.txt`: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (`COVERAGE=0` leaves them out); the first test of every build starts first, then the top-level runs; held to 2 cores (`taskset -c 0,1`) the unit and model tests took 1,211 CPU seconds and each top-level run about 80 |
 | `make coverage` | the line, branch and cover-point counts of the last `make test`, merged into `build/coverage/report.txt` (the tests run again first when the sources changed since) |
-| `make formal` | SymbiYosys proofs of the scheduler and output units (`doc/formal.rst`) |
-| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test |
+| `make formal` | SymbiYosys proofs of the scheduler and output units (`doc/formal.rst`), two tasks at a time, the three longest first; 776 CPU seconds held to 2 cores (`taskset -c 0,1`) |
+| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test, one mutant per core at once, those with a proof first, the copies sharing one ccache cache; 1,420 CPU seconds held to 2 cores (`taskset -c 0,1`) |
 | `make model` | the frequency target and the decoding loss of the ten default codes on the model; fails on a code that loses more than 0.25 dB or has no bracketed crossing (outside CI, about 35 minutes on 2 workers) |
 | `make synth` | Yosys and OpenSTA per unit against the port budgets, each unit also written as an OpenSTA timing model; then the block: every path between units against the unit models, and the whole block linked from the unit netlists, repaired and timed under an address-space limit (`SYNTH_BLOCK_MEM_GB`, 18 GB); refuses a unit netlist older than its sources; slow corner (outside CI, about an hour on 3 jobs; `SYNTH_UNITS=top` redoes the block only, `SYNTH_BLOCK=models` its model step only) |
 | `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
@@ -230,4 +230,4 @@ The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revi
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
-- CI time on two cores: `.ci/run` on a clean clone of this revision held to two cores (`taskset -c 0,1`, with layout runs on the other six) took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s. That is over the 100 minutes aimed at for a two-core machine. Job counts follow the cores the process may use (`nproc` for tests and Verilator, the affinity mask for mutants, two SymbiYosys tasks), so the time is the work itself: the test runs add up to 7,982 s, of which the RAM wrapper bench spends 387 s compiling one C++ file, and the mutants run one at a time. The eight-core time of this revision was not measured. An earlier revision took lint 92 s, elab 54 s, test 1,527 s, coverage 13 s, formal 875 s and mutants 590 s on the eight-core machine while it was shared with layout runs.
+- CI time on two cores: `.ci/run` on a clean clone of the revision before the build changes below, held to two cores (`taskset -c 0,1`, with layout runs on the other six), took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s. Since then the unit benches are built with `--output-split-cfuncs 200` (gcc had spent 250 CPU seconds on one function of the RAM wrapper bench), builds compile through ccache where it is installed, `make mutants` runs one mutant per core, and `make test` and `make formal` start their longest work first. Measured held to two cores (`taskset -c 0,1`), before and after these changes, in CPU seconds: `make mutants` 2,376 before and 1,420 after (builds 1,572 and 703, test runs 34 and 34, proofs about 730 and 650 process seconds), with the same 30 results; the 107 unit and model lines of `dv/tests.txt` under `make test` (run from a copy of the list without the top-level lines) 1,988 and 1,211, of which the 17 unit coverage builds 1,618 and 832 and the RAM wrapper bench build 261 and 44, with byte-identical coverage data from all 103 unit runs. The 40 top-level runs are not changed by this: 14 of them took 1,301 CPU seconds with the top build (191) before the change, about 80 each. `make formal` took 776 CPU seconds; its longest task (`dbd_sch_order order`, 247 s) used to start ninth of ten, and from the measured task times the new order ends after 397 s on two workers instead of 483 s (computed, not timed). These runs shared the two cores with two other sessions' builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times, and `.ci/run` as a whole was not timed on this revision. The eight-core time of this revision was not measured. An earlier revision took lint 92 s, elab 54 s, test 1,527 s, coverage 13 s, formal 875 s and mutants 590 s on the eight-core machine while it was shared with layout runs.
