@@ -36,7 +36,8 @@ fi
 # verilator binary, assertions on, random initial state; one build serves every seed
 seed=$(( $(printf "%s" "$seed_name" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
 # Functions are split at 200 statements, because gcc takes minutes on the long evaluation functions of
-# some benches (the RAM wrapper bench's took 250 s in one file); the model and its counters are the same.
+# some benches (250 CPU seconds for the RAM wrapper bench, nearly all in one file, and 44 split); the
+# model, its assertions and its coverage counters are the same.
 # BUILD_JOBS make jobs compile the C++ (default one per core; scripts/mutants.py runs builds side by side).
 build_jobs=${BUILD_JOBS:-$(nproc)}
 . scripts/ccache_env.sh
