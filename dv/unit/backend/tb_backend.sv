@@ -35,6 +35,11 @@ module tb_backend;
     if (errors <= 4000) $display("FAIL tb_backend: %s (clock %0d)", text, cycle);
   endfunction
 
+  // A vector entry must give all its fields; one that does not is an error, not fields left at old values.
+  function automatic void need_fields(input int got, input int want, input string what);
+    if (got != want) fail($sformatf("%s: %0d of %0d fields read", what, got < 0 ? 0 : got, want));
+  endfunction
+
   // APB AND CONFIGURATION BUS
   logic psel;
   logic penable;
@@ -545,6 +550,7 @@ module tb_backend;
     int stride;
     int free_of_drops;
     longint base;
+    bit end_seen = 0;
     fd = $fopen({vectors, "/setup.txt"}, "r");
     if (fd == 0) begin
       fail("no setup.txt");
@@ -558,15 +564,19 @@ module tb_backend;
         fd, "%s", key
     ) == 1) begin
       case (key)
-        "case": void'($fscanf(fd, "%s", case_name));
-        "code": void'($fscanf(fd, "%d %d", code_index, cap));
-        "modcod": void'($fscanf(fd, "%d %h", modcod_index, modcod_entry));
-        "vnos": void'($fscanf(fd, "%d %d", vno_a, vno_b));
-        "window": void'($fscanf(fd, "%d %d %d", window_clocks, window_step, tolerance_pct));
-        "arrivals": void'($fscanf(fd, "%d", arrivals_end));
-        "esno": void'($fscanf(fd, "%d %f", esno_centi_db, model_mean_iterations));
+        "case": need_fields($fscanf(fd, "%s", case_name), 1, "setup.txt case");
+        "code": need_fields($fscanf(fd, "%d %d", code_index, cap), 2, "setup.txt code");
+        "modcod": need_fields($fscanf(fd, "%d %h", modcod_index, modcod_entry), 2, "setup.txt modcod");
+        "vnos": need_fields($fscanf(fd, "%d %d", vno_a, vno_b), 2, "setup.txt vnos");
+        "window": need_fields($fscanf(fd, "%d %d %d", window_clocks, window_step, tolerance_pct), 3, "setup.txt window");
+        "arrivals": need_fields($fscanf(fd, "%d", arrivals_end), 1, "setup.txt arrivals");
+        "esno": need_fields($fscanf(fd, "%d %f", esno_centi_db, model_mean_iterations), 2, "setup.txt esno");
         "ring": begin
-          void'($fscanf(fd, "%d %h %d %d %d", v, base, log2n, stride, free_of_drops));
+          need_fields($fscanf(fd, "%d %h %d %d %d", v, base, log2n, stride, free_of_drops), 5, "setup.txt ring");
+          if (v < 0 || v >= NV) begin
+            fail($sformatf("setup.txt: ring of VNO %0d", v));
+            continue;
+          end
           ring_used[v]    = 1;
           drop_free[v]    = free_of_drops != 0;
           ring_base[v]    = base;
@@ -576,11 +586,22 @@ module tb_backend;
           memory.ring_bytes[v] = ring_entries[v] * ring_stride[v];
           memory.ring_known[v] = 1;
         end
-        "end": break;
+        "end": begin
+          end_seen = 1;
+          break;
+        end
         default: fail($sformatf("setup.txt: unknown key %s", key));
       endcase
     end
     $fclose(fd);
+    // the file ends with its end line, so a cut file is not read as a shorter case
+    if (!end_seen) fail("setup.txt: no end line");
+    if (arrivals_end <= 0) fail("setup.txt: no arrival span");
+    begin
+      int rings = 0;
+      for (int i = 0; i < NV; i++) rings += ring_used[i];
+      if (rings == 0) fail("setup.txt: no ring");
+    end
   endtask
 
   task automatic load_bursts();
@@ -588,6 +609,7 @@ module tb_backend;
     string key;
     int n;
     int w;
+    bit end_seen = 0;
     fd = $fopen({vectors, "/bursts.txt"}, "r");
     if (fd == 0) begin
       fail("no bursts.txt");
@@ -603,33 +625,25 @@ module tb_backend;
           fail($sformatf("bursts.txt: burst %0d out of order", n));
           break;
         end
-        void'($fscanf(fd, "%d %d %d", burst_car[n], burst_vno[n], burst_admission[n]));
-        for (int j = 0; j < SEGMENTS; j++) void'($fscanf(fd, "%d", burst_segment[n][j]));
-        void'($fscanf(
-            fd,
-            "%d %d %h %h %h %h",
-            burst_slot[n],
-            burst_sfn[n],
-            burst_sftime[n],
-            burst_timing[n],
-            burst_freq[n],
-            burst_esno[n]
-        ));
-        void'($fscanf(
-            fd, "%d %d %d %d", burst_iters[n], burst_synd[n], burst_crc[n], burst_model_clocks[n]
-        ));
+        need_fields($fscanf(fd, "%d %d %d", burst_car[n], burst_vno[n], burst_admission[n]), 3, "bursts.txt burst");
+        for (int j = 0; j < SEGMENTS; j++) need_fields($fscanf(fd, "%d", burst_segment[n][j]), 1, "bursts.txt segment");
+        need_fields($fscanf(fd, "%d %d %h %h %h %h", burst_slot[n], burst_sfn[n], burst_sftime[n], burst_timing[n],
+                            burst_freq[n], burst_esno[n]), 6, "bursts.txt burst fields");
+        need_fields($fscanf(fd, "%d %d %d %d", burst_iters[n], burst_synd[n], burst_crc[n], burst_model_clocks[n]), 4,
+                    "bursts.txt decode fields");
         burst_count++;
       end else if (key == "llr") begin
         logic [DBD_WORD_W-1:0] word;
-        void'($fscanf(fd, "%d %h", w, word));
+        need_fields($fscanf(fd, "%d %h", w, word), 2, "bursts.txt llr");
         if (n < 0 || w < 0 || w >= CW_WORDS) fail($sformatf("bursts.txt: bad LLR word %0d", w));
         else burst_llr[n][w] = word;
       end else if (key == "beat") begin
         logic [63:0] beat;
-        void'($fscanf(fd, "%d %h", w, beat));
+        need_fields($fscanf(fd, "%d %h", w, beat), 2, "bursts.txt beat");
         if (n < 0 || w < 0 || w >= REC_BEATS) fail($sformatf("bursts.txt: bad record beat %0d", w));
         else burst_beat[n][w] = beat;
       end else if (key == "end") begin
+        end_seen = 1;
         break;
       end else begin
         fail($sformatf("bursts.txt: unknown key %s", key));
@@ -637,6 +651,7 @@ module tb_backend;
       end
     end
     $fclose(fd);
+    if (!end_seen) fail("bursts.txt: no end line");
   endtask
 
   // APB MASTER
@@ -700,10 +715,10 @@ module tb_backend;
         string rest;
         void'($fgets(rest, fd));
       end else if (op == "W") begin
-        void'($fscanf(fd, "%h %h", a, d));
+        need_fields($fscanf(fd, "%h %h", a, d), 2, "config.txt W");
         apb_write(a[19:0], d);
       end else if (op == "R") begin
-        void'($fscanf(fd, "%h %h %h", a, d, m));
+        need_fields($fscanf(fd, "%h %h %h", a, d, m), 3, "config.txt R");
         apb_read(a[19:0], rdata);
         checks++;
         if ((rdata & m) !== (d & m)) fail($sformatf("APB read %h = %h, expected %h", a, rdata, d));
@@ -1173,8 +1188,11 @@ module tb_backend;
       end
     end
     checks++;
-    // Most windows must see both VNOs backlogged, otherwise the share is never put to the test.
-    if (windows_measured * 2 < windows_total)
+    // Most windows must see both VNOs backlogged, otherwise the share is never put to the test,
+    // and a run too short for one window puts nothing to the test at all.
+    if (windows_measured == 0)
+      fail($sformatf("no window of %0d clocks with both VNOs backlogged in %0d clocks", window_clocks, span));
+    else if (windows_measured * 2 < windows_total)
       fail($sformatf(
            "both VNOs backlogged in only %0d of %0d windows", windows_measured, windows_total));
   endtask

@@ -78,6 +78,11 @@ module tb_btp;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, text);
   endtask
 
+  // A vector line must give all its fields; one that does not is an error, not a line of old values.
+  task automatic need_fields(input int got, input int want, input string line);
+    if (got != want) fail($sformatf("unreadable vector line (%0d of %0d fields): %s", got < 0 ? 0 : got, want, line));
+  endtask
+
   // EXPECTED WINDOWS
   typedef struct {
     int unsigned car, slot, start, len, mcmask, sfn, ooo;
@@ -107,8 +112,11 @@ module tb_btp;
       if (line.len() < 2 || line[0] == "#") continue;
       if ($sscanf(
               line, "%h %h %h %h %h %h %h %h %h", vno, car, slot, start, len, mcmask, sfn, ooo, due
-          ) != 9)
+          ) != 9) begin
+        // a window line that does not read would drop the window from the expected list
+        fail({"unreadable window line: ", line});
         continue;
+      end
       w.car = car;
       w.slot = slot;
       w.start = start;
@@ -226,27 +234,27 @@ module tb_btp;
       line = line.substr(2, line.len() - 1);
       case (op)
         "C": begin
-          void'($sscanf(line, "%h %h %h %h", a, b, c, d));
+          need_fields($sscanf(line, "%h %h %h %h", a, b, c, d), 4, line);
           @(negedge clk);
           cfg_car_en[a] = b[0];
           cfg_car_cps[a*24+:24] = c[23:0];
           cfg_car_dueofs[a*24+:24] = d[23:0];
         end
         "V": begin
-          void'($sscanf(line, "%h", a));
+          need_fields($sscanf(line, "%h", a), 1, line);
           @(negedge clk);
           cfg_vno_en = a[7:0];
         end
         "T": begin
-          void'($sscanf(line, "%h %h %h", a, b, c));
+          need_fields($sscanf(line, "%h %h %h", a, b, c), 3, line);
           cfg_access(1'b1, a, b, 0, c);
         end
         "R": begin
-          void'($sscanf(line, "%h %h %h", a, b, c));
+          need_fields($sscanf(line, "%h %h %h", a, b, c), 3, line);
           cfg_access(1'b0, a, 0, b, c);
         end
         "S": begin
-          void'($sscanf(line, "%h", a));
+          need_fields($sscanf(line, "%h", a), 1, line);
           @(negedge clk);
           ddc_sf_pulse = 1'b1;
           ddc_sfn = a[1:0];
@@ -258,7 +266,7 @@ module tb_btp;
           continue;
         end
         "W": begin
-          void'($sscanf(line, "%h", a));
+          need_fields($sscanf(line, "%h", a), 1, line);
           @(negedge clk);
           repeat (a) @(negedge clk);
           continue;

@@ -78,6 +78,11 @@ module tb_ddc;
     if (errors <= 20) $display("FAIL %0t %s", $time, message);
   endtask
 
+  // A vector line must give all its fields; one that does not is an error, not a line of old values.
+  task automatic need_fields(input int got, input int want, input string line);
+    if (got != want) fail($sformatf("unreadable vector line (%0d of %0d fields): %s", got < 0 ? 0 : got, want, line));
+  endtask
+
   task automatic load_expect(input string path);
     int fd;
     string line;
@@ -96,9 +101,8 @@ module tb_ddc;
     ) > 0) begin
       if (line.len() < 2) continue;
       if (line[0] == "O") begin
-        void'($sscanf(
-            line.substr(2, line.len() - 1), "%h %h %h %h %h %h %h", car, ep, i, q, sf, sfn, opt
-        ));
+        need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h %h %h %h %h", car, ep, i, q, sf, sfn, opt),
+                    7, line);
         entry.epoch = ep;
         entry.i = i;
         entry.q = q;
@@ -107,10 +111,12 @@ module tb_ddc;
         entry.opt = opt[0];
         expect_out[car].push_back(entry);
       end else if (line[0] == "F") begin
-        void'($sscanf(line.substr(2, line.len() - 1), "%h %h", sfn, stamp));
+        need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h", sfn, stamp), 2, line);
         strobe.sfn = sfn[1:0];
         strobe.time_stamp = stamp;
         expect_strobe.push_back(strobe);
+      end else begin
+        fail({"unknown expected line: ", line});
       end
     end
     $fclose(fd);
@@ -204,12 +210,12 @@ module tb_ddc;
       if (line.len() < 2) continue;
       case (line[0])
         "K": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h %h %h", car, decim, nco));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h", car, decim, nco), 3, line);
           cfg_car_decim[car*3+:3] = decim[2:0];
           cfg_car_nco[car*32+:32] = nco;
         end
         "E": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h", mask));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h", mask), 1, line);
           for (int c = 0; c < NCAR; c++) begin
             if (mask[c] && !cfg_car_en[c]) begin
               epoch[c]++;
@@ -221,13 +227,13 @@ module tb_ddc;
         // Reset again for some clocks with the configuration held, so that the next sample
         // meets enabled carriers in the first clock after the reset.
         "R": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h", v));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h", v), 1, line);
           rst_n = 1'b0;
           repeat (v) @(negedge clk);
           rst_n = 1'b1;
         end
         "S": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h %h %h %h %h", v, sf, i, q, stamp));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h %h %h", v, sf, i, q, stamp), 5, line);
           adc_valid = v[0];
           tmr_sf_strobe = sf[0];
           adc_i = i;
@@ -236,7 +242,7 @@ module tb_ddc;
           stim_clocks++;
           @(negedge clk);
         end
-        default: ;
+        default: fail({"unknown stimulus line: ", line});
       endcase
     end
     $fclose(fd);

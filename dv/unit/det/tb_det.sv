@@ -125,6 +125,11 @@ module tb_det;
     return fd;
   endfunction
 
+  // A vector line must give all its fields; one that does not is an error, not a line of old values.
+  task automatic need_fields(input int got, input int want, input string line);
+    if (got != want) fail($sformatf("unreadable vector line (%0d of %0d fields): %s", got < 0 ? 0 : got, want, line));
+  endtask
+
   // EXPECTED RESULTS
   typedef struct {int unsigned kind, last, i, q, tag;} sym_t;
   typedef struct {
@@ -154,6 +159,7 @@ module tb_det;
       if (line.len() < 2 || line[0] == "#") continue;
       if ($sscanf(line, "%h %h %h %h %h %h", car, s.kind, s.last, s.i, s.q, s.tag) == 6)
         exp_sym[car].push_back(s);
+      else fail({"unreadable symbol line: ", line});
     end
     $fclose(fd);
     fd = open_vec("det_bst.txt");
@@ -171,6 +177,8 @@ module tb_det;
         t.sfn = g;
         t.sftime = h;
         exp_bst[car].push_back(t);
+      end else begin
+        fail({"unreadable burst line: ", line});
       end
     end
     $fclose(fd);
@@ -179,7 +187,8 @@ module tb_det;
         line, fd
     )) begin
       if (line.len() < 2 || line[0] == "#") continue;
-      if ($sscanf(line, "%h %h %h", a, b, c) == 3) exp_evt[a][b][c]++;
+      if ($sscanf(line, "%h %h %h", a, b, c) == 3 && a < 2 && b < 8 && c < 16) exp_evt[a][b][c]++;
+      else fail({"unreadable event line: ", line});
     end
     $fclose(fd);
     fd = open_vec("det_resp.txt");
@@ -189,6 +198,7 @@ module tb_det;
       if (line.len() < 2 || line[0] == "#") continue;
       if ($sscanf(line, "%h %h %h %h %h %h", car, r.pass, r.mc, r.grant, r.hdelay, r.adelay) == 6)
         resp[car].push_back(r);
+      else fail({"unreadable response line: ", line});
     end
     $fclose(fd);
   endtask
@@ -438,20 +448,20 @@ module tb_det;
           cfg_car_fdelay[a*8+:8] = k[7:0];
         end
         "E": begin
-          void'($sscanf(line, "%h", a));
+          need_fields($sscanf(line, "%h", a), 1, line);
           @(negedge clk);
           cfg_det_eta = a[15:0];
         end
         "T": begin
-          void'($sscanf(line, "%h %h %h", a, b, c));
+          need_fields($sscanf(line, "%h %h %h", a, b, c), 3, line);
           cfg_access(1'b1, a, b, 0, c);
         end
         "R": begin
-          void'($sscanf(line, "%h %h %h", a, b, c));
+          need_fields($sscanf(line, "%h %h %h", a, b, c), 3, line);
           cfg_access(1'b0, a, 0, b, c);
         end
         "S": begin
-          void'($sscanf(line, "%h %h", a, t));
+          need_fields($sscanf(line, "%h %h", a, t), 2, line);
           @(negedge clk);
           ddc_sf_pulse = 1'b1;
           ddc_sfn = a[1:0];
@@ -461,7 +471,7 @@ module tb_det;
           ddc_sf_pulse = 1'b0;
         end
         "M": begin
-          void'($sscanf(line, "%h %h %h %h %h %h", a, b, c, d, e, f));
+          need_fields($sscanf(line, "%h %h %h %h %h %h", a, b, c, d, e, f), 6, line);
           @(negedge clk);
           mf_valid = 1'b1;
           mf_car = a[2:0];
@@ -478,7 +488,7 @@ module tb_det;
           mf_sf = 1'b0;
         end
         "B": begin
-          void'($sscanf(line, "%h %h %h %h %h %h %h", a, b, c, d, e, f, g));
+          need_fields($sscanf(line, "%h %h %h %h %h %h %h", a, b, c, d, e, f, g), 7, line);
           @(negedge clk);
           btp_win_valid = 1'b1;
           btp_win_car = a[2:0];
@@ -493,7 +503,7 @@ module tb_det;
           btp_win_valid = 1'b0;
         end
         "W": begin
-          void'($sscanf(line, "%h", a));
+          need_fields($sscanf(line, "%h", a), 1, line);
           repeat (a) @(posedge clk);
         end
         "L": loop_full = 1;
@@ -539,6 +549,8 @@ module tb_det;
       missing++;
     end
     if (pending.size() != 0) fail($sformatf("%0d responses still pending", pending.size()));
+    for (int c = 0; c < 8; c++)
+      if (resp[c].size() != 0) fail($sformatf("car %0d: %0d header responses never used", c, resp[c].size()));
     if (trk_spent != trk_returned) fail("trk credits not all returned");
     if (sym_matched == 0) fail("no symbol checked");
     $display("deepest Gardner loop %0d of %0d", dut.u_det_sva.loop_depth_max,

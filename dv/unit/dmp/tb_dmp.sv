@@ -91,6 +91,14 @@ module tb_dmp;
     return (line.len() == 0) || (line.getc(0) == "#") || (line.getc(0) == "\n");
   endfunction
 
+  // A vector line must give all its fields; one that does not is an error, not a line of old values.
+  task automatic need_fields(input int got, input int want, input string line);
+    if (got != want) begin
+      $display("ERROR unreadable vector line (%0d of %0d fields): %s", got < 0 ? 0 : got, want, line);
+      errors++;
+    end
+  endtask
+
   task automatic load_expected();
     int fd;
     string line;
@@ -103,7 +111,7 @@ module tb_dmp;
     )) begin
       write_t entry;
       if (skip_line(line)) continue;
-      void'($sscanf(line, "%h %h %h %h", desc, word, opt, data));
+      need_fields($sscanf(line, "%h %h %h %h", desc, word, opt, data), 4, line);
       entry.word = word[6:0];
       entry.opt  = opt[0];
       entry.data = data;
@@ -116,7 +124,7 @@ module tb_dmp;
         line, fd
     )) begin
       if (skip_line(line)) continue;
-      void'($sscanf(line, "%h %h %h", desc, code, esno));
+      need_fields($sscanf(line, "%h %h %h", desc, code, esno), 3, line);
       end_expect[desc].push_back({code[1:0], esno[15:0]});
     end
     $fclose(fd);
@@ -184,19 +192,8 @@ module tb_dmp;
       op = line.getc(0);
       case (op)
         "S": begin
-          void'($sscanf(
-              line.substr(
-                  2, line.len() - 1
-              ),
-              "%h %h %h %h %h %h %h",
-              car,
-              first,
-              last,
-              i,
-              q,
-              mc,
-              scale
-          ));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h %h %h %h %h", car, first, last, i, q, mc, scale),
+                      7, line);
           @(negedge clk);
           if (first) begin
             while (!dmp_seg_ready) begin
@@ -215,7 +212,7 @@ module tb_dmp;
           trk_seg_scale <= scale[15:0];
         end
         "A": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h %h %h", car, grant, desc));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h", car, grant, desc), 3, line);
           @(negedge clk);
           quiet();
           sch_adm_valid <= 1'b1;
@@ -224,7 +221,7 @@ module tb_dmp;
           sch_adm_desc  <= desc[6:0];
         end
         "E": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h %h %h", car, code, esno));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h", car, code, esno), 3, line);
           @(negedge clk);
           quiet();
           trk_bend_valid <= 1'b1;
@@ -233,14 +230,14 @@ module tb_dmp;
           trk_bend_esno  <= esno[15:0];
         end
         "W": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h", n));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h", n), 1, line);
           repeat (n) begin
             @(negedge clk);
             quiet();
           end
         end
         "G": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h", n));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h", n), 1, line);
           gnt_pct = n;
         end
         default: begin

@@ -157,6 +157,39 @@ module tb_hdr;
     return fd;
   endfunction
 
+  // Hex fields of a line, up to ten; a token that is not hex ends the count.
+  function automatic int hex_fields(input string text, ref logic [63:0] f[10]);
+    int count = 0;
+    int start = -1;
+    for (int k = 0; k <= text.len(); k++) begin
+      bit blank = (k == text.len()) || text[k] == " " || text[k] == "\n" || text[k] == "\r";
+      if (!blank && start < 0) start = k;
+      if (blank && start >= 0) begin
+        logic [63:0] value;
+        if (count >= 10 || $sscanf(text.substr(start, k - 1), "%h", value) != 1) return -1;
+        f[count++] = value;
+        start = -1;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int op_fields(input byte op);
+    case (op)
+      "T", "R": return 3;
+      "M", "W", "A": return 1;
+      "L", "F": return 2;
+      "S": return 6;
+      "B": return 9;
+      default: return -2;
+    endcase
+  endfunction
+
+  task automatic bad_line(input string what, input string line);
+    $display("ERROR unreadable %s line: %s", what, line);
+    errors++;
+  endtask
+
   task automatic load_vectors();
     int fd;
     string line;
@@ -170,22 +203,12 @@ module tb_hdr;
       if (line.len() < 2 || line[0] == "#") continue;
       entry.op = line[0];
       foreach (f[n]) f[n] = '0;
-      // a line with fewer fields ends the scan early, and the missing fields stay zero
-      fields = $sscanf(
-          line.substr(
-              1, line.len() - 1
-          ),
-          "%h %h %h %h %h %h %h %h %h",
-          f[0],
-          f[1],
-          f[2],
-          f[3],
-          f[4],
-          f[5],
-          f[6],
-          f[7],
-          f[8]
-      );
+      // every field of the operation must be there and read as hex
+      fields = hex_fields(line.substr(1, line.len() - 1), f);
+      if (fields != op_fields(entry.op)) begin
+        $display("ERROR stimulus line with %0d fields, %0d expected: %s", fields, op_fields(entry.op), line);
+        errors++;
+      end
       for (int n = 0; n < 9; n++) entry.f[n] = f[n];
       stim.push_back(entry);
     end
@@ -197,6 +220,7 @@ module tb_hdr;
     )) begin
       if (line.len() < 2 || line[0] == "#") continue;
       fields = $sscanf(line, "%h %h %h %h", f[0], f[1], f[2], f[3]);
+      if (fields != 4) bad_line("result", line);
       res_expect.push_back({f[0][2:0], f[1][0], f[2][31:0], f[3][16:0]});
     end
     $fclose(fd);
@@ -207,6 +231,7 @@ module tb_hdr;
     )) begin
       if (line.len() < 2 || line[0] == "#") continue;
       fields = $sscanf(line, "%h %h", f[0], f[1]);
+      if (fields != 2) bad_line("event", line);
       evt_expect.push_back({f[0][2:0], f[1][3:0]});
     end
     $fclose(fd);
@@ -230,6 +255,7 @@ module tb_hdr;
           f[8],
           f[9]
       );
+      if (fields != 10) bad_line("admission", line);
       adm_expect.push_back({
                            f[0][2:0],
                            f[1][2:0],

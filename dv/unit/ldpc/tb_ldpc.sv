@@ -166,6 +166,7 @@ module tb_ldpc;
         int pos;
         string rest;
         code = $sscanf(line, "matrix %d", address);
+        if (code != 1) fail($sformatf("bad matrix line: %s", line));
         // skip "matrix" and the address, then read 4-digit words
         pos  = 7;
         while (pos < line.len() && line.getc(pos) != " ") pos++;
@@ -179,9 +180,16 @@ module tb_ldpc;
           address++;
           pos += 4;
         end
+      end else if (key != "layer" && key != "end") begin
+        fail($sformatf("unknown line in codes.txt: %s", line));
       end
     end
     $fclose(fd);
+    begin
+      int present = 0;
+      foreach (code_present[e]) present += code_present[e];
+      if (present == 0) fail("codes.txt defines no code");
+    end
   endtask
 
   // CONFIGURATION BUS
@@ -417,14 +425,18 @@ module tb_ldpc;
         for (int i = 0; i < DBD_PAGE_WORDS; i++) hd_expect[i] = '0;
       end else if (key == "llr") begin
         code = $sscanf(line, "llr %d %h", w, value);
-        llr_words[w] = value;
+        if (code != 2 || w < 0 || w >= DBD_Z * 2) fail($sformatf("bad llr line: %s", line));
+        else llr_words[w] = value;
       end else if (key == "hd") begin
         code = $sscanf(line, "hd %d %h", w, value);
-        hd_expect[w] = value;
+        if (code != 2 || w < 0 || w >= DBD_PAGE_WORDS) fail($sformatf("bad hd line: %s", line));
+        else hd_expect[w] = value;
       end else if (key == "endcase") begin
         grant_pct = (pass_index == 0) ? 100 : 20 + $urandom_range(60);
         run_case(number, cidx, cap, iters, synd, crc, pass_index == 1 && (number % 3 == 0));
         last_case = '{number, cidx, cap, iters, synd, crc};
+      end else begin
+        fail($sformatf("unknown line in cases.txt: %s", line));
       end
     end
     $fclose(fd_cases);

@@ -175,6 +175,7 @@ module tb_lre;
   int worst_latency[97];
   bit full_window[DBD_NCAR];
   int full_runs = 0;
+  int latency_measured = 0;  // estimates whose latency was timed against EST_LIMIT
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -196,6 +197,7 @@ module tb_lre;
         errors++;
       end
       if (timed_run[lre_est_car]) begin
+        latency_measured++;
         if (cycle - last_pre_cycle[lre_est_car] > worst_latency[l0_of_run[lre_est_car]])
           worst_latency[l0_of_run[lre_est_car]] = int'(cycle - last_pre_cycle[lre_est_car]);
         if (full_window[lre_est_car]) full_runs++;
@@ -323,6 +325,12 @@ module tb_lre;
           errors++;
         end
       end
+    end
+    // the latency bound is put to the test only by estimates made with no other preamble waiting
+    $display("estimates with a timed latency: %0d", latency_measured);
+    if (latency_measured == 0) begin
+      $display("ERROR no estimate latency measured, so the %0d-clock bound is not checked", EST_LIMIT);
+      errors++;
     end
     if ($value$plusargs("full_runs=%d", full_needed)) begin
       $display("estimates under a full stream: %0d, %0d required", full_runs, full_needed);

@@ -110,11 +110,22 @@ module tb_mf;
       if (blank && start >= 0) begin
         string token = line.substr(start, k - 1);
         logic [63:0] value;
-        void'($sscanf(token, "%h", value));
-        values.push_back(value);
+        // a token that is not a hex number is left out, so the line fails its field count
+        if ($sscanf(token, "%h", value) == 1) values.push_back(value);
         start = -1;
       end
     end
+  endfunction
+
+  // Fields each stimulus line must have: an S line has three plus two for every valid carrier.
+  function automatic bit fields_ok(input byte kind, input int count);
+    case (kind)
+      "K": return count == 3;
+      "E", "I": return count == 1;
+      "W", "R": return count == 3;
+      "S": return count >= 3;
+      default: return 1'b1;
+    endcase
   endfunction
 
   task automatic load_expect(input string path);
@@ -143,6 +154,9 @@ module tb_mf;
         expect_out[int'(v[0])].push_back(entry);
       end else if (line[0] == "V" && v.size() == 3) begin
         expect_ovf[int'(v[0])*256+int'(v[1])] = int'(v[2]);
+      end else begin
+        // an output or overflow line with missing fields, or a line of no known kind
+        fail({"unreadable expected line: ", line});
       end
     end
     $fclose(fd);
@@ -268,6 +282,7 @@ module tb_mf;
     ) > 0) begin
       if (line.len() < 2) continue;
       fields(line, v);
+      if (!fields_ok(line[0], v.size())) fail({"unreadable stimulus line: ", line});
       case (line[0])
         "K": begin
           cfg_car_rolloff[v[0]*2+:2]  = v[1][1:0];
@@ -291,6 +306,7 @@ module tb_mf;
         end
         "S": begin
           int next = 3;
+          if (v.size() != 3 + 2 * $countones(v[0][7:0])) fail({"unreadable stimulus line: ", line});
           ddc_mf_valid = v[0][7:0];
           ddc_mf_sf = v[1][7:0];
           ddc_mf_sfn = v[2][15:0];
@@ -308,7 +324,7 @@ module tb_mf;
           ddc_mf_sf = '0;
           repeat (int'(v[0])) @(negedge clk);
         end
-        default: ;
+        default: fail({"unknown stimulus line: ", line});
       endcase
     end
     $fclose(fd);

@@ -701,6 +701,7 @@ module tb_sch;
     int sb0;
     int last_b_served;
     int worst_gap;
+    int dispatches_before;
     $display("test DRR isolation");
     for (int v = 0; v < NV; v++) set_vno(v, 0, 0, 0, 20);
     set_vno(a, 1, 40, qt, 20);
@@ -723,6 +724,7 @@ module tb_sch;
     out_ring_avail[b] = 1'b1;
     last_b_served = served[a];
     worst_gap = 0;
+    dispatches_before = dispatch_log.size();
     // run while both stay backlogged, checking the deviation from the 1:1 share
     while (fifo[a].size() > 2 && fifo[b].size() > 2) begin
       int dev;
@@ -738,7 +740,9 @@ module tb_sch;
       end
     end
     $display("  A served %0d, B served %0d decoder clocks", served[a] - sa0, served[b] - sb0);
-    if (dispatch_log.size() < 20) fail("isolation run too short");
+    // the log holds the dispatches of the earlier tests too, so only those of this run count
+    $display("  %0d dispatches while both VNOs were backlogged", dispatch_log.size() - dispatches_before);
+    if (dispatch_log.size() - dispatches_before < 20) fail("isolation run too short");
     drr_checking = 0;
     wait_quiet(400000);
     resync_pages();

@@ -90,6 +90,14 @@ module tb_trk;
     return (line.len() == 0) || (line.getc(0) == "#") || (line.getc(0) == "\n");
   endfunction
 
+  // A vector line must give all its fields; one that does not is an error, not a line of old values.
+  task automatic need_fields(input int got, input int want, input string line);
+    if (got != want) begin
+      $display("ERROR unreadable vector line (%0d of %0d fields): %s", got < 0 ? 0 : got, want, line);
+      errors++;
+    end
+  endtask
+
   task automatic load_expected();
     int fd;
     string line;
@@ -100,7 +108,7 @@ module tb_trk;
         line, fd
     )) begin
       if (skip_line(line)) continue;
-      void'($sscanf(line, "%h %h %h %h %h %h %h", car, first, last, i, q, mc, scale));
+      need_fields($sscanf(line, "%h %h %h %h %h %h %h", car, first, last, i, q, mc, scale), 7, line);
       seg_expect[car].push_back(
           {car[2:0], first[0], last[0], i[15:0], q[15:0], mc[16:0], scale[15:0], 11'd0});
     end
@@ -111,7 +119,7 @@ module tb_trk;
         line, fd
     )) begin
       if (skip_line(line)) continue;
-      void'($sscanf(line, "%h %h %h", car, code, esno));
+      need_fields($sscanf(line, "%h %h %h", car, code, esno), 3, line);
       bend_expect[car].push_back({car[2:0], code[1:0], esno[15:0]});
     end
     $fclose(fd);
@@ -135,9 +143,14 @@ module tb_trk;
         line, fd
     )) begin
       if (skip_line(line)) continue;
-      void'($sscanf(line, "%h %h", rate_segments, rate_clocks));
+      need_fields($sscanf(line, "%h %h", rate_segments, rate_clocks), 2, line);
     end
     $fclose(fd);
+    // a rate file that names no window would leave the rate check out
+    if (rate_segments == 0) begin
+      $display("ERROR trk_rate.txt names no segment count");
+      errors++;
+    end
   endtask
 
   always @(posedge clk) begin
@@ -225,9 +238,8 @@ module tb_trk;
       op = line.getc(0);
       case (op)
         "S": begin
-          void'($sscanf(
-              line.substr(2, line.len() - 1), "%h %h %h %h %h %h", car, kind, last, i, q, tag
-          ));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h %h %h %h", car, kind, last, i, q, tag), 6,
+                      line);
           if (kind != DBD_KIND_PRE) begin
             while (credits[car] == 0) idle_clock();
             credits[car] = credits[car] - 1;
@@ -244,7 +256,7 @@ module tb_trk;
           hdr_res_valid <= 1'b0;
         end
         "H": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h %h %h %h", car, pass, bits, mc));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h %h %h %h", car, pass, bits, mc), 4, line);
           @(negedge clk);
           lre_sym_valid <= 1'b0;
           hdr_res_valid <= 1'b1;
@@ -254,11 +266,11 @@ module tb_trk;
           hdr_res_mc <= mc[16:0];
         end
         "W": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h", n));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h", n), 1, line);
           repeat (n) idle_clock();
         end
         "R": begin
-          void'($sscanf(line.substr(2, line.len() - 1), "%h", n));
+          need_fields($sscanf(line.substr(2, line.len() - 1), "%h", n), 1, line);
           ready_pct = n;
         end
         default: begin
