@@ -12,7 +12,7 @@ Running
 
 ``make formal`` runs every task of every ``dv/formal/*.sby`` file, two at a time, and writes the logs and ``summary.txt`` to ``build/formal``.
 The target fails unless every task ends as its file expects. A counterexample, a timeout (1,800 s per task), an unreached cover or a tool error all fail it.
-A reach task (``order_reach``, ``leave_reach``) is a bounded check that is expected to fail: its counterexample is the trace that shows its proof task reaching the case named below, and the task fails if that check holds.
+A reach task (``wait_reach``, ``order_reach``, ``leave_reach``) is a bounded check that is expected to fail: its counterexample is the trace that shows its proof task reaching the case named below, and the task fails if that check holds.
 The last run passed every task in 648 s with two jobs, on a machine shared with other builds.
 
 .. list-table::
@@ -48,6 +48,12 @@ The last run passed every task in 648 s with two jobs, on a machine shared with 
      - k = 36
      - pass
      - 37 s
+   * - ``dbd_sch_wait wait_reach``
+     - the watched VNO waiting while the decoder serves the other VNO
+     - abc bmc3
+     - 36 clocks
+     - reached at step 7
+     - 2 s
    * - ``dbd_sch_order order``
      - record order, 2 VNOs, 8 descriptors
      - smtbmc yices, k-induction
@@ -236,7 +242,7 @@ The cover tasks show that the bounded proofs reach the paths they are meant to c
 
 The cover engine searches on from the last step reached, so these steps are upper bounds.
 
-A record request and a release by out are not reached in the page task within 14 clocks. The order reach shows two records for each VNO at step 32, and the leave reach a codeword leaving as a released record at step 13.
+A record request and a release by out are not reached in the page task within 14 clocks. The wait reach shows the watched VNO waiting while the decoder serves the other VNO at step 7, so the wait bounds are not met only because the assumptions leave no wait; an assumption that kept the watched VNO from ever being eligible makes the wait task pass and the reach task fail. The order reach shows two records for each VNO at step 32, and the leave reach a codeword leaving as a released record at step 13.
 
 The release by ``dbd_out`` is still checked in simulation only. At 2 VNOs and 8 descriptors, with records of 8 metadata beats, the first good release comes at step 24, and a bounded run of ``dbd_out`` spent more than 15 minutes on clock 25.
 

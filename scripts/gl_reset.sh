@@ -13,6 +13,17 @@ cd "$root"
 mem_gb=${GL_MEM_GB:-16}
 ulimit -v $((mem_gb * 1024 * 1024))
 
+# The netlist must be made from the sources of this revision, or the run would check another design.
+list=rtl/$unit.f
+[ "$unit" = top ] && list=rtl/dbd_top.f
+digest=$(dirname "$netlist")/sources.md5
+[ "${GL_BUFFERS:-1}" = 0 ] && digest=$root/build/synth/$unit/sources.md5
+sources=$(scripts/sources_digest.sh "$list")
+if [ -z "$sources" ] || [ "$(cat "$digest" 2>/dev/null)" != "$sources" ]; then
+  echo "FAIL gl_reset $unit: $digest is missing or names other sources than $list, run make synth first"
+  exit 1
+fi
+
 # With GL_BUFFERS=0 the buffers are removed first. They pass every value unchanged in a zero-delay
 # run, and they are about half of the cells of the larger units.
 if [ "${GL_BUFFERS:-1}" = 0 ]; then

@@ -12,6 +12,7 @@ metric() {  # json file, key
 }
 
 rows=""
+misses=""
 for unit in $units; do
   work=$root/build/pnr/$unit
   logs=$work/logs/ihp-sg13g2/dbd_$unit/base
@@ -55,23 +56,34 @@ PY
   cmp -s <(settings "$root/syn/config.mk") <(settings "$work/src/syn/config.mk") ||
     fail "$unit" "run made with other flow settings in syn/config.mk"
 
-  # per-corner slack and unrouted nets, in the flow's environment, against this revision's constraints
+  # per-corner slack and unrouted nets, in the flow's environment, against this revision's constraints;
+  # the report of an earlier check is removed first, so a run that writes none cannot pass with old figures
+  check=$reports/6_layout_check.txt
+  rm -f "$check"
   make -s -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/src/syn/config.mk" \
     SRC_ROOT="$work/src" UNIT="$unit" RUN_SCRIPT="$root/syn/layout_check.tcl" \
     CHECK_SDC="$root/syn/constraint.sdc" \
     RUN_LOG_NAME_STEM=layout_check run >/dev/null 2>&1 || fail "$unit" "layout_check.tcl stopped"
-  check=$reports/6_layout_check.txt
+  [ -s "$check" ] || fail "$unit" "layout_check.tcl wrote no $check"
   declare -A value=()
   for key in slow_setup slow_hold fast_setup fast_hold unrouted_nets; do
     value[$key]=$(awk -v k="$key" '$1 == k { print $2 }' "$check")
     [ -n "${value[$key]}" ] || fail "$unit" "no $key in $check"
+    # one number per figure, so a repeated or non-numeric line fails instead of reaching the table
+    [[ ${value[$key]} =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "$unit" "$key is '${value[$key]}' in $check"
   done
 
   drc=$(metric "$logs/5_2_route.json" detailedroute__route__drc_errors)
   cells=$(metric "$logs/6_report.json" finish__design__instance__count__stdcell)
   area=$(metric "$logs/6_report.json" finish__design__instance__area__stdcell)
-  [ -n "$drc" ] || fail "$unit" "no DRC count in 5_2_route.json"
-  [ -n "$cells" ] && [ -n "$area" ] || fail "$unit" "no cell count or area in 6_report.json"
+  [[ $drc =~ ^[0-9]+$ ]] || fail "$unit" "no DRC count in 5_2_route.json ('$drc')"
+  [[ $cells =~ ^[0-9]+$ ]] && [[ $area =~ ^[0-9.e+-]+$ ]] || fail "$unit" "no cell count or area in 6_report.json"
+  # a figure that misses its target is written to the table and fails the run
+  for key in slow_setup slow_hold fast_setup fast_hold; do
+    if [[ ${value[$key]} == -* ]]; then misses+="$unit: $key slack ${value[$key]} ns"$'\n'; fi
+  done
+  if [ "$drc" != 0 ]; then misses+="$unit: $drc router DRC errors"$'\n'; fi
+  if [ "${value[unrouted_nets]}" != 0 ]; then misses+="$unit: ${value[unrouted_nets]} unrouted nets"$'\n'; fi
   size=$(sed -n "s/^LAYOUT_DEFINES_$unit = //p" "$work/src/syn/config.mk" | sed 's/-D DBD_LAYOUT_//g')
   rows+="| $unit | ${size:-full} | $cells | $(printf '%.3f' "$(echo "$area / 1000000" | bc -l)") | $drc | ${value[unrouted_nets]} | ${value[slow_setup]} | ${value[slow_hold]} | ${value[fast_setup]} | ${value[fast_hold]} |"$'\n'
   unset value
@@ -93,4 +105,9 @@ head, rest = text.split(begin, 1)
 _, tail = rest.split(end, 1)
 open(path, "w").write(head + begin + os.environ["TABLE"] + end + tail)
 PY
-echo "PASS pnr_report: $(echo $units | wc -w) units written to README.md"
+if [ -n "$misses" ]; then
+  printf '%s' "$misses" | sed 's/^/FAIL pnr_report /'
+  echo "FAIL pnr_report: $(echo $units | wc -w) units written to README.md, figures above miss their targets"
+  exit 1
+fi
+echo "PASS pnr_report: $(echo $units | wc -w) units written to README.md, no DRC error, unrouted net or negative slack"

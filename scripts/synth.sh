@@ -34,6 +34,12 @@ else
   done
 fi
 
+# A run with nothing to build has nothing to pass.
+if [ ${#units[@]} -eq 0 ] && [ $block = 0 ]; then
+  echo "FAIL synth: no unit file list rtl/<unit>.f and no rtl/dbd_top.f to build"
+  exit 1
+fi
+
 # The block step gets an address-space limit, so it stops with an allocation error of its own
 # instead of being killed by the kernel with the machine's other jobs.
 block_memory_gb=${SYNTH_BLOCK_MEM_GB:-18}
@@ -86,24 +92,10 @@ repair_and_time() {
   echo "$name ${area#AREA } ${line#SETUP } ${hold#HOLD }" >"$out/summary.txt"
 }
 
-# Digest of the RTL a unit netlist is made from, so the block refuses a netlist older than its sources
+# Digest of the RTL a netlist is made from, so the block and the gate-level runs refuse a netlist
+# older than its sources
 sources_digest() {
-  local files list=() seen=" " name
-  files=$(grep -v '^ *#' "rtl/$1.f")
-  list=($files)
-  # include files reached from the unit's sources, followed through nested includes
-  local pending=($files)
-  while [ ${#pending[@]} -gt 0 ]; do
-    local next=()
-    for name in $(grep -ho '^ *`include "[^"]*"' "${pending[@]}" | sed 's/.*"\(.*\)"/\1/' | sort -u); do
-      case $seen in *" $name "*) continue ;; esac
-      seen+="$name "
-      list+=("rtl/include/$name")
-      next+=("rtl/include/$name")
-    done
-    pending=("${next[@]}")
-  done
-  cat "${list[@]}" | md5sum | cut -d" " -f1
+  scripts/sources_digest.sh "rtl/$1.f"
 }
 
 # UNITS
@@ -180,6 +172,7 @@ synth_block() {
     return
   fi
 
+  scripts/sources_digest.sh rtl/dbd_top.f >"$out/sources.md5"
   export SYNTH_NETLISTS="$netlists $out/netlist.v" SYNTH_UNIT_INSTANCES=$instances
   repair_and_time top "$out"
   if grep -q '^FAIL' "$out/summary.txt"; then

@@ -20,12 +20,17 @@ report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -digit
 
 # SUMMARY
 foreach delay {max min} name {SETUP HOLD} {
-  set paths [find_timing_paths -path_delay $delay -group_path_count 1]
-  if {[llength $paths] == 0} {
+  # one path per path group comes back, in no order of slack, so the worst of them is taken
+  set path {}
+  foreach candidate [find_timing_paths -path_delay $delay -group_path_count 1] {
+    if {$path eq "" || [get_property $candidate slack] < [get_property $path slack]} {
+      set path $candidate
+    }
+  }
+  if {$path eq ""} {
     puts "ERROR: no $name path between units"
     exit 1
   }
-  set path [lindex $paths 0]
   puts [format "MODELS_%s slack %.3f from %s to %s" $name [get_property $path slack] \
     [get_full_name [get_property $path startpoint]] \
     [get_full_name [get_property $path endpoint]]]

@@ -1,17 +1,23 @@
 [tasks]
 wait
+wait_reach
 
 [options]
 timeout 1800
-mode prove
-depth 36
+wait: mode prove
+wait: depth 36
+wait_reach: mode bmc
+wait_reach: depth 36
+wait_reach: expect fail
 
 [engines]
-smtbmc yices
+wait: smtbmc yices
+wait_reach: abc bmc3
 
 [script]
 exec -expect-return 0 -- sh small_defs.sh 2 1 6 8 full/dbd_defs.vh
-read_slang -D FORMAL -I small -I . dbd_ram_1r1w.v dbd_sch_drr.v dbd_sch_wait.sv --top dbd_sch_wait
+wait: read_slang -D FORMAL -I small -I . dbd_ram_1r1w.v dbd_sch_drr.v dbd_sch_wait.sv --top dbd_sch_wait
+wait_reach: read_slang -D FORMAL -D REACH -I small -I . dbd_ram_1r1w.v dbd_sch_drr.v dbd_sch_wait.sv --top dbd_sch_wait
 prep -top dbd_sch_wait
 setundef -undriven -anyseq
 memory_map

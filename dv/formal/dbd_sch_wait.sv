@@ -251,4 +251,12 @@ module dbd_sch_wait (
     end
   end
 
+`ifdef REACH
+  // The reach task expects this check to fail, which shows a trace in which the watched VNO waits
+  // while the decoder serves another VNO, so the wait bounds above are not met only vacuously.
+  always @(posedge clk) begin
+    if (rst_n) r_waits_for_others : assert (wait_decoder == {COUNT_W{1'b0}});
+  end
+`endif
+
 endmodule

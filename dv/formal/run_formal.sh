@@ -9,13 +9,25 @@ cd "$root"
 export TMPDIR=/tmp
 
 # TASK LIST
+# Every file names its tasks; a file without a task list would otherwise run nothing and pass.
 tasks=()
 for sby in dv/formal/*.sby; do
+  [ -f "$sby" ] || continue
   name=$(basename "$sby" .sby)
+  count=0
   for task in $(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | grep -v '^$'); do
     tasks+=("$sby $name $task")
+    count=$((count + 1))
   done
+  if [ $count = 0 ]; then
+    echo "FAIL formal: $sby names no task"
+    exit 1
+  fi
 done
+if [ ${#tasks[@]} = 0 ]; then
+  echo "FAIL formal: no SymbiYosys task in dv/formal"
+  exit 1
+fi
 
 # RUN
 start=$(date +%s)

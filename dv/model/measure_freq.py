@@ -55,14 +55,16 @@ def main():
     status = 0
     for span, name in ((0.8, 'target'), (0.95, 'edge')):
         errors = run(gen.rng_for('%s/%s' % (args.seed, name)), args.trials, span)
-        mse = float(np.mean(errors ** 2))
-        ratio_db = 10 * math.log10(mse / bound)
+        mse = float(np.mean(errors ** 2)) if len(errors) else math.nan
+        ratio_db = 10 * math.log10(mse / bound) if mse > 0 else math.nan
         wild = np.abs(errors) > 0.5 / (LAGS + 1)
-        inside_db = 10 * math.log10(float(np.mean(errors[~wild] ** 2)) / bound)
+        inside = float(np.mean(errors[~wild] ** 2)) if (~wild).any() else math.nan
+        inside_db = 10 * math.log10(inside / bound) if inside > 0 else math.nan
         print('offsets over %.2f of +/-1/(T(N+1)): %d trials, RMS error %.3e, %.2f dB above the MCRB, '
               '%d outliers (%.2f dB without them)'
               % (span, args.trials, math.sqrt(mse), ratio_db, int(wild.sum()), inside_db))
-        if span == 0.8 and ratio_db > LIMIT_DB:
+        # a figure that cannot be computed (no trial, or a NaN error) fails, as one above the limit does
+        if span == 0.8 and not (len(errors) and math.isfinite(ratio_db) and ratio_db <= LIMIT_DB):
             status = 1
     print('%s: frequency target (%.1f dB) in %.0f s' % ('PASS' if status == 0 else 'FAIL', LIMIT_DB, time.time() - start))
     return status

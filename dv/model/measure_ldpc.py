@@ -97,7 +97,8 @@ def table(code_list, results):
             loss = 'not measured'
         else:
             value = fixed['esno_db'] - floating['esno_db']
-            if value > LIMIT_DB:
+            # a loss that is not a number is not under the limit
+            if not value <= LIMIT_DB:
                 failures.append('%s loses %.2f dB, more than %.2f dB' % (code.name, value, LIMIT_DB))
             loss = '%.2f' % value
         lines.append('| %s | %s | %s | %s | %s | %s |' % (code.name, esno_text(fixed), esno_text(floating), loss,
@@ -162,7 +163,7 @@ def main():
         handle.write(header + '\n\n' + '\n'.join(lines) + '\n\n' + footer + '\n')
     print('\n'.join([''] + lines + ['']))
     print('table written to %s' % os.path.relpath(args.table))
-    if len(code_list) < len(codes.load()):
+    if not code_list or len(code_list) < len(codes.load()):
         failures.append('%d of %d codes measured' % (len(code_list), len(codes.load())))
     for failure in failures:
         print('FAIL: %s' % failure)

@@ -6,6 +6,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+# Every check here is an assert, so a run with assertions compiled out (python -O or PYTHONOPTIMIZE)
+# would check nothing and still print PASS.
+if not __debug__:
+    sys.exit('FAIL %s: assertions are compiled out (python -O or PYTHONOPTIMIZE)' % os.path.basename(__file__))
+
 from dbd_model import codes, crc, dmp, encoder, gen, hdr, ldpc, lre, records, rm, sch, trk  # noqa: E402
 
 rng = gen.rng_for('test_back')

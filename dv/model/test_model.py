@@ -5,6 +5,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+# Every check here is an assert, so a run with assertions compiled out (python -O or PYTHONOPTIMIZE)
+# would check nothing and still print PASS.
+if not __debug__:
+    sys.exit('FAIL %s: assertions are compiled out (python -O or PYTHONOPTIMIZE)' % os.path.basename(__file__))
+
 from dbd_model import channel, codes, constellation, crc, fx, gen, rm  # noqa: E402
 
 

@@ -69,10 +69,10 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | the frequency target and the decoding loss of the ten default codes on the model; fails on a code that loses more than 0.25 dB or has no bracketed crossing (outside CI, about 35 minutes on 2 workers) |
 | `make synth` | Yosys and OpenSTA per unit against the port budgets, each unit also written as an OpenSTA timing model; then the block: every path between units against the unit models, and the whole block linked from the unit netlists, repaired and timed under an address-space limit (`SYNTH_BLOCK_MEM_GB`, 18 GB); refuses a unit netlist older than its sources; slow corner (outside CI, about an hour on 3 jobs; `SYNTH_UNITS=top` redoes the block only, `SYNTH_BLOCK=models` its model step only) |
-| `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
-| `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model (outside CI) |
+| `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back; like `make gl_test`, refuses a netlist whose `sources.md5` from `make synth` does not match the current sources (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
+| `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model; fails on a simulator error exit as on a FAIL line (outside CI) |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit from `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
-| `make pnr_report` | the final figures of every run listed in `LAYOUT_UNITS` of `syn/config.mk` into the table of this README, timed against this revision's constraints; fails on a missing report or figure, or on a run made from other sources or flow settings (outside CI) |
+| `make pnr_report` | the final figures of every run listed in `LAYOUT_UNITS` of `syn/config.mk` into the table of this README, timed against this revision's constraints; fails on a missing report or figure, on a run made from other sources or flow settings, and, after writing the table, on a router DRC error, an unrouted net or a negative slack (outside CI) |
 
 ## Results
 
@@ -214,7 +214,7 @@ The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revi
 ## Known issues
 
 - Layout: no unit finished `make pnr` on this revision, so the release checks of layout are not met. hdr and btp reached detailed routing. Its first iteration left 15,461 violations in hdr and 14,758 in btp, nearly all Metal2 spacing and shorts, although global routing had used 12% to 23% of Metal2 and Metal3 with no overflow, and the routers needed 105 minutes (hdr reached 0 violations in its fourth iteration) or more (btp still had 2,436 in its third) on three threads each. The cause of the many first-iteration violations was not found. btp has -0.24 ns after global routing from the `cfg_addr` input through the scan logic into `u_scan.scan_index`, under the 30% input budget (inside the block `make synth` gives btp +2.66 ns). This is btp's second attempt, after -0.14 ns on the `cfg_car_cps` path in the first, which DR-51 removed. A register stage on btp's configuration port would remove this path. sch stopped in global routing with congestion around its 12 macros (551 overflow at 6.8% total usage) in its second attempt, and its best figure stays +0.01 ns after clock-tree synthesis from the first (+0.31 ns in this one). ldpc's global routing stopped with GRT-0183 in the reroute after its post-route repair, and the run resumed without that repair (`SKIP_INCREMENTAL_REPAIR_UNITS` in `syn/config.mk`) had not finished. ddc and out were not started, and out's RTL has changed since its last run (DR-55). The one finished run, det_regs, was made on an earlier revision with the same sources, and its folder is not on this machine, so `make pnr_report` fails until it runs again. The sub-unit runs of mf, det, lre, trk and dmp were not started on this revision.
-- Gate level: neither check ran on this revision, because each needs more than 9 GB and hours of one core, which the layout runs did not leave free. `one_carrier_qpsk` has never run on the whole-block netlist: a flat Verilator build needs more than 9 GB, so `make gl_test` builds one library per unit (about two CPU hours in all), of which only hdr and btp were built, and the link and run of the libraries have not been exercised. The reset check from X (`make gl_reset`) passed on the whole block of an earlier revision without its buffers; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and has no time limit.
+- Gate level: neither check ran on this revision, because each needs more than 9 GB and hours of one core, which the layout runs did not leave free. `one_carrier_qpsk` has never run on the whole-block netlist: a flat Verilator build needs more than 9 GB, so `make gl_test` builds one library per unit (about two CPU hours in all), of which only hdr and btp were built, and the link and run of the libraries have not been exercised. The reset check from X (`make gl_reset`) passed on the whole block of an earlier revision without its buffers; the buffered block needs about 18 GB in Icarus. `scripts/gl_test.sh` judges the run by its exit status and its PASS and FAIL lines and has no time limit. Both gate-level scripts now refuse a netlist made from other sources than the current ones, so the earlier passes of the Results table cannot be repeated on those netlists.
 - Timing: the whole-block step of `make synth` ran on this revision before DR-54 and DR-55, and the final figures of det and out are their unit runs with the paths between units against the unit models. The full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
