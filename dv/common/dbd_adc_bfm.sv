@@ -76,14 +76,21 @@ module dbd_adc_bfm #(
   task automatic play(input string path);
     int fd;
     int v, i, q, s;
+    string text;
+    string word;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail({"no ", path});
       done = 1'b1;
       return;
     end
-    while (!$feof(fd)) begin
-      if ($fscanf(fd, "%h %h %h %h\n", v, i, q, s) != 4) break;
+    // Line by line, so that a short line fails instead of taking the fields of the next one.
+    while ($fgets(text, fd)) begin
+      if ($sscanf(text, "%s", word) != 1) continue;
+      if ($sscanf(text, "%h %h %h %h", v, i, q, s) != 4) begin
+        fail({"unreadable stimulus line ", text});
+        break;
+      end
       if (gap_percent != 0 && $unsigned($random(gap_state)) % 100 < gap_percent) begin
         int unsigned length;
         length = 1 + $unsigned($random(gap_state)) % gap_longest;
@@ -103,6 +110,7 @@ module dbd_adc_bfm #(
       line = line + 1;
     end
     $fclose(fd);
+    if (line == 0) fail({"no stimulus line in ", path});
     @(posedge clk);
     idle();
     done = 1'b1;

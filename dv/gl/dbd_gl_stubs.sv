@@ -15,6 +15,9 @@ module dbd_gl_top_checker;
     int fd;
     int unsigned v, k, value;
     int unsigned opened[NVNO];
+    string line;
+    string word;
+    int lines;
     for (int n = 0; n < NVNO; n++) begin
       windows_issued[n] = 0;
       opened[n] = 0;
@@ -22,11 +25,18 @@ module dbd_gl_top_checker;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
     fd = $fopen({vectors, "/stats.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL gl: no stats.txt for the window counts");
-    while ($fscanf(fd, "%h %h %h", v, k, value) == 3) begin
+    // line by line, and every line read, so that no counter is left out of the window counts
+    lines = 0;
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if ($sscanf(line, "%h %h %h", v, k, value) != 3 || v >= NVNO)
+        $fatal(1, "FAIL gl: unreadable stats.txt line %s", line);
+      lines++;
       if (k == 0) opened[v] = value;
       if (k >= FIRST_END && k <= LAST_END) windows_issued[v] += value;
     end
     $fclose(fd);
+    if (lines == 0) $fatal(1, "FAIL gl: stats.txt holds no counter for the window counts");
     for (int n = 0; n < NVNO; n++) windows_refused[n] = windows_issued[n] - opened[n];
   end
 

@@ -164,6 +164,11 @@ module tb_top;
     errors++;
   endfunction
 
+  // A vector line whose fields do not all parse is an error, never a line with fields left at old values.
+  function automatic void need_fields(input int got, input int want, input string what);
+    if (got != want) fail($sformatf("%s: %0d of %0d fields read", what, got < 0 ? 0 : got, want));
+  endfunction
+
   // WATCHDOG
   // The limit is the stimulus length plus DRAIN_CLOCKS unless +watchdog= sets it.
   localparam longint unsigned DRAIN_CLOCKS = 400_000;
@@ -435,18 +440,18 @@ module tb_top;
     while ($fscanf(fd, "%s", op) == 1) begin
       case (op)
         "W", "WE": begin
-          void'($fscanf(fd, "%h %h", a, d));
+          need_fields($fscanf(fd, "%h %h", a, d), 2, {"apb.txt ", op});
           apb.write(a[19:0], d, op == "WE", error);
           if (error === 1'b0) follow_ring(a[19:0], d);
         end
         "R": begin
-          void'($fscanf(fd, "%h %h %h", a, d, m));
+          need_fields($fscanf(fd, "%h %h %h", a, d, m), 3, "apb.txt R");
           apb.read(a[19:0], rdata);
           checks++;
           if ((rdata & m) !== (d & m)) fail($sformatf("APB read %h = %h, expected %h under %h", a, rdata, d, m));
         end
         "T": begin
-          void'($fscanf(fd, "%h", a));
+          need_fields($fscanf(fd, "%h", a), 1, "apb.txt T");
           while (adc.line < a && !adc.done) begin
             @(posedge clk);
             // pages held, polled while waiting when the run is checked after simulation
@@ -457,16 +462,16 @@ module tb_top;
           end
         end
         "WX": begin
-          void'($fscanf(fd, "%h %h", a, d));
+          need_fields($fscanf(fd, "%h %h", a, d), 2, "apb.txt WX");
           apb.transfer(1'b1, a[19:0], d, 4'hf, rdata, error);
         end
         "CONSUME": begin
-          void'($fscanf(fd, "%h", a));
+          need_fields($fscanf(fd, "%h", a), 1, "apb.txt CONSUME");
           apb.read(20'h00420 + a * 20'h40, rdata);
           apb.write(20'h00424 + a * 20'h40, {16'h0, rdata[15:0]}, 1'b0, error);
         end
         "RST": begin
-          void'($fscanf(fd, "%h", a));
+          need_fields($fscanf(fd, "%h", a), 1, "apb.txt RST");
           rst_n <= 1'b0;
           repeat (a) @(posedge clk);
           memory.clear();
@@ -474,50 +479,50 @@ module tb_top;
           read_id();
         end
         "READY": begin
-          void'($fscanf(fd, "%h", a));
+          need_fields($fscanf(fd, "%h", a), 1, "apb.txt READY");
           memory.ready_pct = a;
         end
         "STALL": begin
-          void'($fscanf(fd, "%h %h", a, d));
+          need_fields($fscanf(fd, "%h %h", a, d), 2, "apb.txt STALL");
           memory.stall_until[a] = memory.clock_count + d;
         end
         "BERR": begin
-          void'($fscanf(fd, "%h %h", a, d));
+          need_fields($fscanf(fd, "%h %h", a, d), 2, "apb.txt BERR");
           memory.error_next[a] = d;
         end
         "HOLD": begin
           // responses of an ID held until an op releases them
-          void'($fscanf(fd, "%h", a));
+          need_fields($fscanf(fd, "%h", a), 1, "apb.txt HOLD");
           memory.stall_until[a] = '1;
         end
         "WAIT": begin
-          void'($fscanf(fd, "%h", a));
+          need_fields($fscanf(fd, "%h", a), 1, "apb.txt WAIT");
           repeat (a) @(posedge clk);
         end
         "P": begin
-          void'($fscanf(fd, "%h %h %h", a, d, m));
+          need_fields($fscanf(fd, "%h %h %h", a, d, m), 3, "apb.txt P");
           poll(a[19:0], d, m);
         end
         "IRQALLOW": begin
-          void'($fscanf(fd, "%h", a));
+          need_fields($fscanf(fd, "%h", a), 1, "apb.txt IRQALLOW");
           irq_allowed  = a[7:0];
           irq_reported = '0;
         end
         "IRQ": begin
-          void'($fscanf(fd, "%h %h", d, m));
+          need_fields($fscanf(fd, "%h %h", d, m), 2, "apb.txt IRQ");
           checks++;
           if ((irq & m[7:0]) !== (d[7:0] & m[7:0]))
             fail($sformatf("irq %h, expected %h under %h", irq, d[7:0], m[7:0]));
         end
         "WI": begin
           int unsigned irq_before, irq_after;
-          void'($fscanf(fd, "%h %h %h %h", a, d, irq_before, irq_after));
+          need_fields($fscanf(fd, "%h %h %h %h", a, d, irq_before, irq_after), 4, "apb.txt WI");
           write_irq(a[19:0], d, irq_before[7:0], irq_after[7:0]);
         end
         "SWEEP": begin
           int unsigned n;
           int j;
-          void'($fscanf(fd, "%h %h %h %h %d", a, n, m, d, j));
+          need_fields($fscanf(fd, "%h %h %h %h %d", a, n, m, d, j), 5, "apb.txt SWEEP");
           sweep(a, n, m[19:0], d, j);
         end
         "SWEEPCOVER": begin
@@ -525,7 +530,7 @@ module tb_top;
           int unsigned kind, value, init;
           int lo, hi;
           string name;
-          void'($fscanf(fd, "%h %h %h %d %d", kind, value, init, lo, hi));
+          need_fields($fscanf(fd, "%h %h %h %d %d", kind, value, init, lo, hi), 5, "apb.txt SWEEPCOVER");
           if (kind != 0) name = "VNO_IRQ_MASK";
           else name = "VNO_STATUS";
           for (int k = lo; k <= hi; k++) begin
@@ -563,9 +568,15 @@ module tb_top;
       return;
     end
     while ($fgets(line, fd)) begin
+      string word;
+      // a blank line holds no ring; any other line must give at least VNO, base, size and stride
+      if ($sscanf(line, "%s", word) != 1) continue;
       first  = 0;
       fields = $sscanf(line, "%h %h %h %h %h", v, base, log2n, stride, first);
-      if (fields < 4) continue;
+      if (fields < 4 || v >= NVNO) begin
+        fail($sformatf("ring.txt: unreadable line %s", line));
+        continue;
+      end
       k = ring_count[v];
       if (k == NRING) begin
         fail($sformatf("VNO %0d has more than %0d rings", v, NRING));
@@ -583,6 +594,11 @@ module tb_top;
       end
     end
     $fclose(fd);
+    begin
+      int unsigned rings = 0;
+      for (int v = 0; v < NVNO; v++) rings += ring_count[v];
+      if (rings == 0) fail("ring.txt lists no ring");
+    end
   endtask
 
   function automatic longint unsigned ring_address(input int unsigned v, input int unsigned seq);
@@ -631,7 +647,14 @@ module tb_top;
       end
       if (tokens.size() == 0) continue;
       if (tokens[0] == "MASK") begin
+        if (tokens.size() != 9) begin
+          fail($sformatf("records.txt: MASK line with %0d of 8 words", tokens.size() - 1));
+          continue;
+        end
         for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
+      end else if (tokens.size() < 10) begin
+        // VNO, sequence number and at least the eight metadata words
+        fail($sformatf("records.txt: record line with %0d fields", tokens.size()));
       end else begin
         int unsigned v, seq;
         int version;
@@ -696,6 +719,9 @@ module tb_top;
     end
     $fclose(fd);
     $display("tb_top: %0d expected records", records);
+    // Every scenario predicts records, except in checking mode, where the model leaves records.txt empty
+    // and the check after the run matches every record of the port log to its burst.
+    if (records == 0 && software_log == 0) fail("records.txt predicts no record, so none is compared");
   endtask
 
   // STATISTICS AND PRODUCER INDICES
@@ -708,10 +734,24 @@ module tb_top;
       fail("no stats.txt");
       return;
     end
-    while ($fscanf(fd, "%h %h %h", v, k, value) == 3) begin
-      apb.read(20'h00800 + v * 20'h40 + k * 4, rdata);
-      checks++;
-      if (rdata !== value) fail($sformatf("VNO %0d counter %0d = %0d, expected %0d", v, k, rdata, value));
+    begin
+      string line;
+      string word;
+      int lines = 0;
+      // one counter a line, read line by line so that a short line cannot borrow the fields of the next
+      while ($fgets(line, fd)) begin
+        if ($sscanf(line, "%s", word) != 1) continue;
+        if ($sscanf(line, "%h %h %h", v, k, value) != 3) begin
+          fail($sformatf("stats.txt: unreadable line %s", line));
+          continue;
+        end
+        lines++;
+        apb.read(20'h00800 + v * 20'h40 + k * 4, rdata);
+        checks++;
+        if (rdata !== value) fail($sformatf("VNO %0d counter %0d = %0d, expected %0d", v, k, rdata, value));
+      end
+      // the model lists the counters of every VNO it predicts, which is every VNO outside checking mode
+      if (lines == 0 && software_log == 0) fail("stats.txt lists no counter, so none is compared");
     end
     $fclose(fd);
   endtask
@@ -737,6 +777,9 @@ module tb_top;
         apb.read(20'h00420 + v * 20'h40, rdata);
         if (!unchecked[v] && rdata[15:0] != expected_count[v][15:0])
           fail($sformatf("VNO %0d producer index %0d, expected %0d records", v, rdata[15:0], expected_count[v]));
+        // a VNO that still holds pages when the wait runs out has a burst stuck in the block
+        apb.read(20'h00404 + v * 20'h40, rdata);
+        if (!rdata[9]) fail($sformatf("VNO %0d not drained %0d clocks after the stimulus", v, DRAIN_CLOCKS / 2));
       end
     end
   endtask
@@ -804,8 +847,10 @@ module tb_top;
     if (fd == 0) return;
     if ($fscanf(fd, "%s", kind) == 1) begin
       target_kind = kind;
-      void'($fscanf(fd, "%d %d %d", target_bursts, target_first, target_last));
-      if (kind == "throughput" || kind == "esno") void'($fscanf(fd, "%d", target_esno));
+      need_fields($fscanf(fd, "%d %d %d", target_bursts, target_first, target_last), 3, {"target.txt ", kind});
+      if (kind == "throughput" || kind == "esno") need_fields($fscanf(fd, "%d", target_esno), 1, "target.txt Es/N0");
+      else if (kind != "isolation") fail({"target.txt: unknown target ", kind});
+      if (target_last <= target_first) fail("target.txt: measurement span is empty");
       // the aggressor's admissions hang on decoder timing, so its records are matched, not counted
       if (kind == "isolation") begin
         if ($fscanf(fd, "%d %d %d %d %d %d %d", target_vno[0], target_vno[1], target_window, target_step,

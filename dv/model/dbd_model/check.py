@@ -390,6 +390,7 @@ class Run:
         self.software = []
         self.adc0 = None
         self.end = None
+        self.drained = None
         with open(os.path.join(folder, 'software.txt')) as handle:
             for line in handle:
                 fields = line.split()
@@ -397,6 +398,7 @@ class Run:
                     self.adc0 = int(fields[0])
                 elif fields[1] == 'END':
                     self.end = int(fields[0])
+                    self.drained = int(fields[2])
                 elif fields[1] == 'APB':
                     self.software.append((int(fields[0]), int(fields[2]), int(fields[3], 16), int(fields[4], 16),
                                           int(fields[5])))
@@ -738,6 +740,15 @@ class Checker:
     def check_statistics(self):
         regs = self.final_registers()
         last = len(self.starts) - 1
+        # the testbench waits for every VNO to drain before it reads the registers
+        if not self.run.drained:
+            self.fail('the run ended without every VNO drained')
+        # registers judged below must have been read at the end, or an unread one would pass as 0
+        wanted = [0x018] + [0x400 + 0x40 * v + offset for v in sorted(self.vnos)
+                            for offset in (top.RING_PROD, top.VNO_STATUS, top.VNO_IRQ_MASK, top.VNO_PAGES)]
+        unread = [addr for addr in wanted if addr not in regs]
+        if unread:
+            self.fail('registers %s not read at the end' % ' '.join('%03x' % addr for addr in unread))
         for v in sorted(self.vnos):
             counters = [regs.get(top.stat_reg(v, k)) for k in range(records.NSTAT)]
             if None in counters:
@@ -815,7 +826,7 @@ class Checker:
                     v, (regs.get(0x018, 0) >> v) & 1, status, mask))
         lines = [int(fields[0], 16) for clock, kind, fields in self.run.ports
                  if kind == 'IRQ' and clock <= self.run.end]
-        if lines and regs.get(0x018) is not None and lines[-1] != regs[0x018]:
+        if lines and 0x018 in regs and lines[-1] != regs[0x018]:
             self.fail('irq port %02x, IRQ register %02x at the end' % (lines[-1], regs[0x018]))
 
     # INTERRUPTS
@@ -879,10 +890,19 @@ class Checker:
                 self.fail('code %s word %x written at line %d while %d codewords hold the code' % (
                     code, word, self.run.line(clock), len(sure)))
         self.notes.append('%d code table writes in traffic, %d refused' % (count, refused))
+        # the scenario plans code writes in traffic, and a run without them checks nothing here
+        planned = sum(1 for phase in self.setup['phases'] for clock, kind, addr, data in phase['controls']
+                      if kind == 'write' and addr >> 16 == 5)
+        if planned and not count:
+            self.fail('%d code table writes planned in traffic, none in the run' % planned)
 
     def check_axi_stop(self):
         """No burst starts while AXI_STOP is set, beyond one already offered."""
         writes = self.writes(0x004)
+        planned = sum(1 for phase in self.setup['phases'] for clock, kind, addr, data in phase['controls']
+                      if kind == 'write' and addr == 0x004 and data & 1)
+        if planned and not any(data & 1 for clock, data in writes):
+            self.fail('%d AXI stops planned, none written in the run' % planned)
         for number, (clock, data) in enumerate(writes):
             if not data & 1:
                 continue
@@ -1045,6 +1065,8 @@ class Checker:
                     others[v] = 0
         self.notes.append('%d decoder waits measured, longest %d clocks, worst %.3f of the bound' % (
             measured, longest, worst))
+        if not measured:
+            self.fail('no decoder wait measured, so the wait bound is not checked')
 
 
 def assign(flexible, need):
