@@ -21,7 +21,7 @@ Counts are summed over instances and runs for each source location.
 Verilator 5.052 itself files the two-armed ``if`` and ``?:`` counters as type ``branch`` and the ``case`` items and ``if``/``else if`` chains as type ``line``. We count all of these as branches, because together they are every arm of every decision.
 There is no condition or expression coverage in these numbers.
 
-The target fails when lines or branches are under 90% in total, when an exclusion has no reason or matches no counter, or when a cover point has no hit and is not listed in ``dv/cover_holes.txt`` with its reason.
+The target fails when lines or branches are under 90% in total, when an exclusion has no reason or matches no counter, or when a cover point of the top or of a unit checker has no hit and is not listed in ``dv/cover_holes.txt`` with its reason.
 A run that fails its own checks still contributes its counts, and the report names it.
 
 Exclusions
@@ -100,7 +100,9 @@ Each ``cover property`` is one counter of type ``user``, and the report lists it
 Slot times in the checker are computed from the strobe of the window's superframe as ``round((start + len) cps / 2^14)`` clocks, the rule of the due time without its offset.
 
 The unit checkers in ``dv/checkers`` carry cover points of their own (names starting with ``c_``).
-Their counters are in each run's ``coverage.dat``, but the report does not list them, so a hole there does not fail the target.
+The report lists them after the points of the top, summed over every instance and run, and a hole there fails the target as one of the test plan does, unless ``dv/cover_holes.txt`` lists it as ``file:label`` with its reason.
+Every ``cover property`` of these files and of ``dbd_top_cover.sv`` must carry a label on the line before it, so that none is left out of the count, and an entry of ``dv/cover_holes.txt`` that names no cover point fails too.
+The target also fails when the data holds no line or branch counter of ``rtl/dbd_top.f`` at all, instead of reporting 100% of nothing.
 One of them is checked by a test as well. ``c_loop_depth_max`` of the det checker counts issues at which a carrier has the most loop symbols in flight that the sample window allows, and the det unit seed ``catch_up`` fails unless its run reaches that depth.
 
 Results

@@ -53,6 +53,9 @@ THRESHOLD = 90.0
 out = sys.argv[1]
 rtl_files = [line.strip() for line in open('rtl/dbd_top.f') if line.strip()]
 cover_file = 'dv/checkers/dbd_top_cover.sv'
+# the unit checkers carry cover points too, and a hole there fails as one of the test plan does
+unit_cover_files = sorted(os.path.join('dv/checkers', name) for name in os.listdir('dv/checkers')
+                          if name.endswith('_sva.sv'))
 errors = []
 
 
@@ -156,17 +159,37 @@ def percent(part, whole):
 total = [sum(u[i] for u in units.values()) for i in range(4)]
 line_total = percent(total[0], total[1])
 branch_total = percent(total[2], total[3])
+# no counter on the RTL means the data is not of these sources, not that everything is covered
+if not total[1] or not total[3]:
+    errors.append('the data holds no line or branch counter of rtl/dbd_top.f (%d lines, %d branches)'
+                  % (total[1], total[3]))
 if line_total < THRESHOLD:
     errors.append('line coverage %.1f%% is under %.0f%%' % (line_total, THRESHOLD))
 if branch_total < THRESHOLD:
     errors.append('branch coverage %.1f%% is under %.0f%%' % (branch_total, THRESHOLD))
 
 # COVER POINTS
-labels = re.findall(r'^\s*(\w+)\s*:\s*\n\s*cover property', open(cover_file).read(), re.M)
+# Every cover property of a file must carry a label on the line before it, or the count below misses it.
+def cover_labels(path):
+    text = open(path).read()
+    found = re.findall(r'^\s*(\w+)\s*:\s*\n\s*cover property', text, re.M)
+    properties = len(re.findall(r'\bcover property\b', text))
+    if properties != len(found):
+        errors.append('%s: %d cover properties, %d of them labelled' % (path, properties, len(found)))
+    return found
+
+
+labels = cover_labels(cover_file)
+if not labels:
+    errors.append('no cover point found in %s' % cover_file)
+unit_labels = [(path, name) for path in unit_cover_files for name in cover_labels(path)]
 cover_hits = collections.Counter()
+unit_hits = collections.Counter()
 for key, (count, _) in points.items():
     if key[0] == cover_file and key[3] == 'user':
         cover_hits[key[4]] += count
+    elif key[0] in unit_cover_files and key[3] == 'user':
+        unit_hits[key[0], key[4]] += count
 # A hole listed in dv/cover_holes.txt is a known issue with its reason; any other hole fails.
 known = {}
 for raw in open('dv/cover_holes.txt'):
@@ -179,6 +202,15 @@ holes = [name for name in labels if cover_hits[name] == 0]
 unknown = [name for name in holes if name not in known]
 if unknown:
     errors.append('%d of %d cover points have no hit and are not known issues' % (len(unknown), len(labels)))
+# unit checker points are listed in dv/cover_holes.txt as file:label
+unit_holes = ['%s:%s' % item for item in unit_labels if unit_hits[item] == 0]
+unit_unknown = [name for name in unit_holes if name not in known]
+if unit_unknown:
+    errors.append('%d of %d unit checker cover points have no hit and are not known issues'
+                  % (len(unit_unknown), len(unit_labels)))
+stale = sorted(set(known) - set(labels) - {'%s:%s' % item for item in unit_labels})
+if stale:
+    errors.append('dv/cover_holes.txt names %s, which is no cover point' % ', '.join(stale))
 
 # RUNS
 runs = [line.split() for line in open(os.path.join(out, 'runs.txt'))]
@@ -225,6 +257,14 @@ for name in labels:
     if cover_hits[name] == 0:
         mark = '  HOLE (known issue: %s)' % known[name] if name in known else '  HOLE'
     add('  %-36s %10d%s' % (name, cover_hits[name], mark))
+add('')
+add('Unit checker cover points (dv/checkers/*_sva.sv)')
+for path, name in unit_labels:
+    label = '%s:%s' % (path, name)
+    mark = ''
+    if unit_hits[path, name] == 0:
+        mark = '  HOLE (known issue: %s)' % known[label] if label in known else '  HOLE'
+    add('  %-56s %10d%s' % (label, unit_hits[path, name], mark))
 add('')
 add('Holes by unit: missed line runs, largest first, then missed branches')
 for name in units:
