@@ -227,8 +227,14 @@ module dbd_det_sva (
   // COVERAGE
   c_end_abort :
   cover property (det_sym_valid && det_sym_kind == DBD_KIND_END && det_sym_last);
+  // a full window queue on any carrier, not only carrier 0's
+  logic any_queue_full;
+  always_comb begin
+    any_queue_full = 1'b0;
+    for (int q = 0; q < 8; q++) if (queue_count[3*q+:3] == 3'd4) any_queue_full = 1'b1;
+  end
   c_full_queue :
-  cover property (queue_count[2:0] == 3'd4);
+  cover property (any_queue_full);
   c_fill_before_first :
   cover property (fill_req && fill_word[29] && !buf_filled[fill_car]);
   c_loop_depth_max :

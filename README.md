@@ -64,7 +64,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on `rtl/dbd_top.f` and every unit file list; any warning fails; waivers only in `rtl/dbd_lint.vlt` and `rtl/dbd_lint_slang.f`, one reason each |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every line of `dv/tests.txt`: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (`COVERAGE=0` leaves them out) |
-| `make coverage` | the line, branch and cover-point counts of the last `make test`, merged into `build/coverage/report.txt` (the tests run again first when the sources changed since) |
+| `make coverage` | the line, branch and cover-point counts of the last `make test`, merged into `build/coverage/report.txt` (the tests run again first when the sources changed since); fails on a cover point of the top or of a unit checker without a hit unless `dv/cover_holes.txt` lists it |
 | `make formal` | SymbiYosys proofs of the scheduler and output units (`doc/formal.rst`) |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | the frequency target and the decoding loss of the ten default codes on the model; fails on a code that loses more than 0.25 dB or has no bracketed crossing (outside CI, about 35 minutes on 2 workers) |
@@ -83,8 +83,8 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists (44 s) |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net (42 s) |
 | Tests | `make test` | all 143 entries of `dv/tests.txt` pass (103 unit and back-end runs with the `meet_*` benches, 36 top-level scenarios, 4 model scripts), none marked known (4,009 s on 2 cores) |
-| Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.2% of branches, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit, `dv/cover_holes.txt` lists none |
-| Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`) |
+| Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.2% of branches, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit, `dv/cover_holes.txt` listed none (the unit checkers' points were not checked then; it now lists the det checker's `c_fill_before_first`, Known issues) |
+| Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`); since then the reach task `wait_reach` was added to the wait proof, and alone it fails as it must at step 7 in 2 s, with `wait` passing again |
 | Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons (1,994 s on 2 cores) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the btp, dmp and ldpc netlists of this revision |
 | Gate level, reset from X, whole block without buffers (1,057,562 cells) | `make gl_reset GL_BUFFERS=0` | pass on an earlier revision, control outputs known in reset and 64 clocks after; Icarus build 1,382 s, run 1,327 s, over 9 GB; not run on this revision |
@@ -226,7 +226,8 @@ The sub-unit runs of mf, det, lre, trk and dmp were last made on an earlier revi
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. The model gives the overruns after admission as possible, not sure, and `random_north_sea` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
-- Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`) find the clock in which RECORD sets from the `irq` port, so they rest on the specified one-clock delay from status to line, and they sweep RECORD only, not DROP or BUS_ERROR. The unit checkers' cover points, such as `c_loop_depth_max`, are counted in each run's data but `make coverage` lists only the cover points of the top. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`) find the clock in which RECORD sets from the `irq` port, so they rest on the specified one-clock delay from status to line, and they sweep RECORD only, not DROP or BUS_ERROR. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- Coverage: since `make coverage` checks the unit checkers' cover points as well as those of the top, the det checker's `c_fill_before_first` (a refill request for a word before the carrier's first sample) is a hole: no det unit seed reaches it, nor any of the 14 top-level scenarios whose coverage data was at hand (the other top-level runs were not measured with counters for this change). The det seed `before_first` reads before sample 0 only in its acquisition span and ends that window as an overrun in Collect, so the refill path is not reached. It is listed in `dv/cover_holes.txt`; a seed that refills before the first sample, or a cover on the path that seed does take, is still to be written. `c_full_queue` of the same checker watched only carrier 0's window queue, while the seed `full_queue` fills carrier 2's, and now watches every carrier.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
