@@ -64,15 +64,15 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on `rtl/dbd_top.f` and every unit file list; any warning fails; waivers only in `rtl/dbd_lint.vlt` and `rtl/dbd_lint_slang.f`, one reason each |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every line of `dv/tests.txt`: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (`COVERAGE=0` leaves them out); the first test of every build starts first, then the top-level runs; held to 2 cores (`taskset -c 0,1`) the unit and model tests took 1,211 CPU seconds and each top-level run about 80 |
-| `make coverage` | the line, branch and cover-point counts of the last `make test`, merged into `build/coverage/report.txt` (the tests run again first when the sources changed since) |
+| `make coverage` | the line, branch and cover-point counts of the last `make test`, merged into `build/coverage/report.txt` (the tests run again first when the sources changed since); fails on a cover point of the top or of a unit checker without a hit unless `dv/cover_holes.txt` lists it |
 | `make formal` | SymbiYosys proofs of the scheduler and output units (`doc/formal.rst`), two tasks at a time, the three longest first; 776 CPU seconds held to 2 cores (`taskset -c 0,1`) |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each applied to a copy and run against its test, one mutant per core at once, those with a proof first, the copies sharing one ccache cache; 1,420 CPU seconds held to 2 cores (`taskset -c 0,1`) |
 | `make model` | the frequency target and the decoding loss of the ten default codes on the model; fails on a code that loses more than 0.25 dB or has no bracketed crossing (outside CI, about 35 minutes on 2 workers) |
 | `make synth` | Yosys and OpenSTA per unit against the port budgets, each unit also written as an OpenSTA timing model; then the block: every path between units against the unit models, and the whole block linked from the unit netlists, repaired and timed under an address-space limit (`SYNTH_BLOCK_MEM_GB`, 18 GB); refuses a unit netlist older than its sources; slow corner (outside CI, about an hour on 3 jobs; `SYNTH_UNITS=top` redoes the block only, `SYNTH_BLOCK=models` its model step only) |
-| `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
-| `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model (outside CI) |
+| `make gl_reset` | the synthesized netlist from unknown state through reset in Icarus with the PDK cell models: control outputs known, handshakes low, ID read back; like `make gl_test`, refuses a netlist whose `sources.md5` from `make synth` does not match the current sources (outside CI, `doc/signoff.rst`; `GL_UNIT=x` puts one unit's netlist in the RTL top; `GL_BUFFERS=0` removes the buffers first, which pass every value unchanged, to halve the memory) |
+| `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator with behavioural cells, checked against the model; fails on a simulator error exit as on a FAIL line (outside CI) |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit from `syn/config.mk` and `syn/constraint.sdc` (outside CI) |
-| `make pnr_report` | the final figures of every run listed in `LAYOUT_UNITS` of `syn/config.mk` into the table of this README, timed against this revision's constraints; fails on a missing report or figure, or on a run made from other sources or flow settings (outside CI) |
+| `make pnr_report` | the final figures of every run listed in `LAYOUT_UNITS` of `syn/config.mk` into the table of this README, timed against this revision's constraints; fails on a missing report or figure, on a run made from other sources or flow settings, and, after writing the table, on a router DRC error, an unrouted net or a negative slack (outside CI) |
 
 ## Results
 
@@ -83,8 +83,8 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists (44 s) |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net (42 s) |
 | Tests | `make test` | all 143 entries of `dv/tests.txt` pass (103 unit and back-end runs with the `meet_*` benches, 36 top-level scenarios, 4 model scripts), none marked known (4,009 s on 2 cores) |
-| Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.2% of branches, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit, `dv/cover_holes.txt` lists none |
-| Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`) |
+| Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.2% of branches, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit, `dv/cover_holes.txt` listed none (the unit checkers' points were not checked then; it now lists the det checker's `c_fill_before_first`, Known issues) |
+| Formal | `make formal` | 10 SymbiYosys tasks pass in 527 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and two reachability tasks fail as they must (`doc/formal.rst`); since then the reach task `wait_reach` was added to the wait proof, and alone it fails as it must at step 7 in 2 s, with `wait` passing again |
 | Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons (1,994 s on 2 cores) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the unit netlists of this revision |
 | Gate level, reset from X, whole block without buffers (1,081,517 cells) | `make gl_reset GL_BUFFERS=0` | pass on this revision: control outputs known in reset and for 64 clocks after, ID read back. Icarus build 166 s, run 148 s, peak resident size 12.0 GB under the 16 GB default limit (buffer removal done before). A first run at `GL_MEM_GB=11` stopped in the Icarus build on a failed allocation |
@@ -204,7 +204,7 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 ## Known issues
 
 - Layout: only btp meets every check of `make pnr` on this revision, so the release checks of layout are not met. hdr, in its third attempt, is routed with no DRC violation and meets setup (+1.06 ns), but misses hold by 0.10 ns at the slow corner and 0.06 ns at the fast one on three input pins of its 256 x 32 two-port SRAM (`u_soft_ram`), which is its best figure. The flow repairs hold only before detailed routing, on estimated wires, so a hold repair after detailed routing or a wider hold margin for that macro's pins would be needed, and neither was run. out (2 VNOs, 2 carriers) was in global routing at write-up, with +0.23 ns after clock-tree synthesis. sch and ldpc were not run again after their second attempts: sch's best figure is +0.01 ns after clock-tree synthesis (its second run stopped in global routing with congestion around its 12 macros, 551 overflow at 6.8% usage, and `syn/config.mk` now gives it the platform's 40 um macro halo and a 30% core utilization, which no run has tried), and ldpc's is +0.61 ns after clock-tree synthesis (its global routing stopped with GRT-0183 in the reroute after repair, and the resumed run without that repair did not finish). ddc (1 slot, 1 stage) was never run whole. The sub-unit runs of mf, det, lre, trk and dmp were not run on this revision. Of them det_regs met every check on an earlier revision with the same sources, but its run folder is not on this machine. Each detailed route of this revision's runs took about 85 minutes on three threads, from about 13,000 Metal2 violations in its first iteration.
-- Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines and the testbench watchdog, and has no time limit of its own.
+- Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
@@ -216,7 +216,8 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - Formal: the out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time. The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs. The reduced sizes come from a copy of the shared include file with four values changed.
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. The model gives the overruns after admission as possible, not sure, and `random_north_sea` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
-- Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`, `irq_drop_sweep`, `irq_bus_error_sweep`) find the clock in which RECORD, DROP or BUS_ERROR sets from the `irq` port, so they rest on the specified one-clock delay from status to line. DROP is swept on 'no detect' drops only, whose clock `irq_drop_sweep` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons; the DROP that the 'bus error' drop sets in `irq_bus_error_sweep` is masked and left out of its comparison. The unit checkers' cover points, such as `c_loop_depth_max`, are counted in each run's data but `make coverage` lists only the cover points of the top. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`, `irq_drop_sweep`, `irq_bus_error_sweep`) find the clock in which RECORD, DROP or BUS_ERROR sets from the `irq` port, so they rest on the specified one-clock delay from status to line. DROP is swept on 'no detect' drops only, whose clock `irq_drop_sweep` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons; the DROP that the 'bus error' drop sets in `irq_bus_error_sweep` is masked and left out of its comparison. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+- Coverage: since `make coverage` checks the unit checkers' cover points as well as those of the top, the det checker's `c_fill_before_first` (a refill request for a word before the carrier's first sample) is a hole: no det unit seed reaches it, nor any of the 14 top-level scenarios whose coverage data was at hand (the other top-level runs were not measured with counters for this change). The det seed `before_first` reads before sample 0 only in its acquisition span and ends that window as an overrun in Collect, so the refill path is not reached. It is listed in `dv/cover_holes.txt`; a seed that refills before the first sample, or a cover on the path that seed does take, is still to be written. `c_full_queue` of the same checker watched only carrier 0's window queue, while the seed `full_queue` fills carrier 2's, and now watches every carrier.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
