@@ -142,9 +142,9 @@ export TNS_END_PERCENT = 100
 
 # FLOORPLAN AND ROUTING
 # Decap cells break rule M1.b of the SG13G2 deck, so only fill cells are used.
-# sch places 12 macros, and its global route overflowed in the channels between them at 30 um
-# halos, so it gets the platform's halo and a larger core.
-WIDE_MACRO_UNITS = sch
+# sch (12 macros) and out (7) overflowed in global routing around their macros at 30 um halos,
+# so they get the platform's halo and a larger core.
+WIDE_MACRO_UNITS = sch out
 export CORE_UTILIZATION = $(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),30,40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = $(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),40 40,30 30)
