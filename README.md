@@ -204,7 +204,7 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 ## Known issues
 
 - Layout: only btp meets every check of `make pnr` on this revision, so the release checks of layout are not met. hdr, in its third attempt, is routed with no DRC violation and meets setup (+1.06 ns), but misses hold by 0.10 ns at the slow corner and 0.06 ns at the fast one on three input pins of its 256 x 32 two-port SRAM (`u_soft_ram`), which is its best figure. The flow repairs hold only before detailed routing, on estimated wires, so a hold repair after detailed routing or a wider hold margin for that macro's pins would be needed, and neither was run. out (2 VNOs, 2 carriers) stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow at 16% usage), and its best figure is +0.23 ns after clock-tree synthesis. `syn/config.mk` now puts out beside sch in `WIDE_MACRO_UNITS` (the platform's 40 um macro halo and a 30% core utilization), which no run has tried yet. sch and ldpc were not run again after their second attempts: sch's best figure is +0.01 ns after clock-tree synthesis (its second run stopped in global routing with congestion around its 12 macros, 551 overflow at 6.8% usage, and `syn/config.mk` now gives it the platform's 40 um macro halo and a 30% core utilization, which no run has tried), and ldpc's is +0.61 ns after clock-tree synthesis (its global routing stopped with GRT-0183 in the reroute after repair, and the resumed run without that repair did not finish). ddc (1 slot, 1 stage) was never run whole. The sub-unit runs of mf, det, lre, trk and dmp were not run on this revision. Of them det_regs met every check on an earlier revision with the same sources, but its run folder is not on this machine. Each detailed route of this revision's runs took about 85 minutes on three threads, from about 13,000 Metal2 violations in its first iteration.
-- Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own.
+- Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own. Both ran with the gate-level scripts of the commit before the audit merge, which did not yet compare the netlist's source digest, on the netlists of this revision's `make synth`. That run wrote no digest for the block, so the current scripts refuse its block netlist until `make synth` runs again.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
