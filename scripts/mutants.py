@@ -110,8 +110,10 @@ def run(row):
     output = open(os.path.join(copy, 'run.txt')).read()
     if 'FAIL %s: build' % unit in output:
         return row, 'no build'
+    # A kill is the test itself failing (a check, an assertion or the cycle watchdog), never a
+    # script or generator stopping before the test ran.
     if result.returncode != 0:
-        return row, 'killed'
+        return row, 'killed' if 'FAIL %s (%s)' % (unit, seed) in output else 'no run'
     if os.path.exists(os.path.join(PROOFS, row['id'] + '.eqy')) and prove(row):
         return row, 'equivalent (proved)'
     if row['waiver'].startswith('waiver: '):
@@ -128,6 +130,9 @@ def main():
         return 0
     units = set(sys.argv[1:])
     selected = [r for r in rows() if not units or r['unit'] in units]
+    if not selected:
+        print('mutants: no row of dv/mutants.tsv selected')
+        return 1
     waivers = [r['id'] for r in rows() if r['waiver'].startswith('waiver: ')]
     os.makedirs(WORK, exist_ok=True)
     bad = 0
@@ -139,7 +144,7 @@ def main():
         futures = {row['id']: pool.submit(run, row) for row in order(selected)}
         for row in selected:
             row, result = futures[row['id']].result()
-            if result in ('survived', 'survived (proof failed)', 'no build', 'line gone'):
+            if result in ('survived', 'survived (proof failed)', 'no build', 'no run', 'line gone'):
                 bad += 1
             print('%s\t%s\t%s\t%s' % (row['id'], row['unit'], row['test'], result), flush=True)
     print('mutants: %d run, %d not killed, proved or waived' % (len(selected), bad))

@@ -54,14 +54,17 @@ port_log=()
 
 seed=$(( $(printf "%s" "$scenario" | cksum | cut -d" " -f1) % 2147483647 + 1 ))
 cd "$out"
+sim_status=0
 "$obj/Vtb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$out" "${cov_run[@]}" "${port_log[@]}" \
-  >run.log 2>&1 || true
+  >run.log 2>&1 || sim_status=$?
 tail -5 run.log
 [ "${COVERAGE:-}" = 1 ] && echo "coverage data: $out/coverage.dat"
+[ "$sim_status" = 0 ] || { echo "FAIL top $scenario: simulator exit $sim_status"; exit 1; }
 grep -q "^PASS" run.log || { echo "FAIL top $scenario"; exit 1; }
 if grep -q "^FAIL\|%Error\|Assertion failed" run.log; then echo "FAIL top $scenario"; exit 1; fi
 if [ ${#port_log[@]} -ne 0 ]; then
-  PYTHONPATH=$root/dv/model python3 -m dbd_model.check --out "$out" >"$out/check.log" 2>&1 || true
+  PYTHONPATH=$root/dv/model python3 -m dbd_model.check --out "$out" >"$out/check.log" 2>&1 ||
+    { tail -20 "$out/check.log"; echo "FAIL top $scenario: check exit"; exit 1; }
   tail -3 "$out/check.log"
   grep -q "^PASS check" "$out/check.log" || { echo "FAIL top $scenario: check"; exit 1; }
 fi

@@ -63,8 +63,11 @@ case $unit in meet_*) rtl_list=rtl/${unit#meet_}.f ;; esac
 ) 9>"$lock"
 
 cd "$build"
-"$obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$build" "${plusargs[@]}" "${cov_run[@]}" >run.log 2>&1 || true
+sim_status=0
+"$obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$build" "${plusargs[@]}" "${cov_run[@]}" >run.log 2>&1 ||
+  sim_status=$?
 tail -5 run.log
 [ "${COVERAGE:-}" = 1 ] && echo "coverage data: $build/coverage.dat"
+[ "$sim_status" = 0 ] || { echo "FAIL $unit ($seed_name): simulator exit $sim_status"; exit 1; }
 grep -q "^PASS" run.log || { echo "FAIL $unit ($seed_name)"; exit 1; }
 if grep -q "^FAIL\|%Error\|Assertion failed" run.log; then echo "FAIL $unit ($seed_name)"; exit 1; fi
