@@ -222,4 +222,4 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
-- CI time on two cores: `.ci/run` on a clean clone of the revision before the build changes below, held to two cores (`taskset -c 0,1`, with layout runs on the other six), took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s. Since then the unit benches are built with `--output-split-cfuncs 200` (gcc had spent 250 CPU seconds on one function of the RAM wrapper bench), builds compile through ccache where it is installed, `make mutants` runs one mutant per core, and `make test` and `make formal` start their longest work first. Measured held to two cores (`taskset -c 0,1`), before and after these changes, in CPU seconds: `make mutants` 2,376 before and 1,420 after (builds 1,572 and 703, test runs 34 and 34, proofs about 730 and 650 process seconds), with the same 30 results; the 107 unit and model lines of `dv/tests.txt` under `make test` (run from a copy of the list without the top-level lines) 1,988 and 1,211, of which the 17 unit coverage builds 1,618 and 832 and the RAM wrapper bench build 261 and 44, with byte-identical coverage data from all 103 unit runs. The 40 top-level runs are not changed by this: 14 of them took 1,301 CPU seconds with the top build (191) before the change, about 80 each. `make formal` took 776 CPU seconds; its longest task (`dbd_sch_order order`, 247 s) used to start ninth of ten, and from the measured task times the new order ends after 397 s on two workers instead of 483 s (computed, not timed). These runs shared the two cores with two other sessions' builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times,. `.ci/run` on this revision took 1,565 s on eight cores (lint 30 s, elab 23 s, test 873 s, coverage 4 s, formal 266 s, mutants 368 s) and was not timed on two cores. `make test` as a whole took 5,131 CPU seconds held to two cores after these changes (wall time shared, so not a CI time), so with 1,420 for mutants and 776 for formal two cores would need at least about an hour (computed, not timed).
+- CI time on two cores: `.ci/run` on a clean clone of the revision before the build changes below, held to two cores (`taskset -c 0,1`, with layout runs on the other six), took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s. Since then the unit benches are built with `--output-split-cfuncs 200` (gcc had spent 250 CPU seconds on one function of the RAM wrapper bench), builds compile through ccache where it is installed, `make mutants` runs one mutant per core, and `make test` and `make formal` start their longest work first. Measured held to two cores (`taskset -c 0,1`), before and after these changes, in CPU seconds: `make mutants` 2,376 before and 1,420 after (builds 1,572 and 703, test runs 34 and 34, proofs about 730 and 650 process seconds), with the same 30 results; the 107 unit and model lines of `dv/tests.txt` under `make test` (run from a copy of the list without the top-level lines) 1,988 and 1,211, of which the 17 unit coverage builds 1,618 and 832 and the RAM wrapper bench build 261 and 44, with byte-identical coverage data from all 103 unit runs. The top-level runs are not changed by this: 14 of them took 1,301 CPU seconds with the top build (191) before the change, about 80 each. `make formal` took 776 CPU seconds; its longest task (`dbd_sch_order order`, 247 s) used to start ninth of ten, and from the measured task times the new order ends after 397 s on two workers instead of 483 s (computed, not timed). These runs shared the two cores with other builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times. `.ci/run` on this revision took 1,565 s on eight cores (lint 30 s, elab 23 s, test 873 s, coverage 4 s, formal 266 s, mutants 368 s) and was not timed on two cores. `make test` as a whole took 5,131 CPU seconds held to two cores after these changes (wall time shared, so not a CI time), so with 1,420 for mutants and 776 for formal two cores would need at least about an hour (computed, not timed).
