@@ -108,10 +108,9 @@ LAYOUT_LIST_mf_farrow = mf
 LAYOUT_LIST_mf_rrc = mf
 LAYOUT_DEFINES_mf_rrc = -D DBD_LAYOUT_NCAR=2 -D DBD_LAYOUT_MF_RRC_TAPS=9
 # The rest of mf (calendar, input FIFOs, Farrow phase, sample history and stage tags) is
-# dbd_mf_ctl, 37,665 cells at 8 carriers, so it is laid out alone with 6. The carrier index
-# keeps its 3 bits, so every per-carrier select keeps its depth.
+# dbd_mf_ctl, 37,665 cells at 8 carriers, so it runs alone at full size. At 6 carriers its
+# 3-bit carrier index could point past the per-carrier arrays.
 LAYOUT_LIST_mf_ctl = mf
-LAYOUT_DEFINES_mf_ctl = -D DBD_LAYOUT_NCAR=6
 
 
 export SDC_FILE = $(SRC_ROOT)/syn/constraint.sdc
