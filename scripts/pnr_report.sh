@@ -22,33 +22,27 @@ for unit in $units; do
     [ -f "$file" ] || fail "$unit" "missing $file"
   done
 
-  # The run must be of this revision: the sources of the modules it holds, their include files
-  # and the flow settings that apply to it.
-  sources=$(python3 - "$root" "dbd_$unit" <<'PY'
-import glob, os, re, sys
-root, top = sys.argv[1], sys.argv[2]
-files = {os.path.basename(f)[:-2]: f for f in glob.glob(root + "/rtl/**/*.v", recursive=True)}
-pending, used = [top], set()
-while pending:
-    name = pending.pop()
-    if name in used or name not in files:
-        continue
-    used.add(name)
-    text = open(files[name]).read()
-    pending += re.findall(r"^\s*(dbd_\w+)\s+(?:#|\w+\s*\()", text, re.M)
-    for include in re.findall(r'^\s*`include "([^"]+)"', text, re.M):
-        used.add("include/" + include)
-        inner = open(root + "/rtl/include/" + include).read()
-        used.update("include/" + i for i in re.findall(r'^\s*`include "([^"]+)"', inner, re.M))
-if top not in used:
-    sys.exit("no module " + top)
-for name in sorted(used):
-    print(os.path.relpath(files[name], root) if name in files else "rtl/" + name)
-PY
-  ) || fail "$unit" "module dbd_$unit not found under rtl/"
-  for file in $sources; do
+  # The run must be of this revision: every source and include file that slang reads when it
+  # elaborates the unit from the run's own file list, and the flow settings that apply to it.
+  flow() { make -s -f "$work/src/syn/config.mk" --eval "print: ; @echo \$($1)" UNIT="$unit" SRC_ROOT="$work/src" print; }
+  deps=$work/source_deps.txt
+  log=$work/source_deps.log
+  rm -f "$deps"
+  # The SRAM macros come to the flow as library cells, so slang must pass over them as unknown
+  # modules, and any other unknown name or message fails the check.
+  (cd "$work/src" && slang -q -Wnone --ignore-unknown-modules $(printf -- '-I%s ' $(flow VERILOG_INCLUDE_DIRS)) \
+    $(flow VERILOG_DEFINES) --top "dbd_$unit" $(flow VERILOG_FILES) --depfile-trim --Mall "$deps") >"$log" 2>&1 ||
+    fail "$unit" "slang could not elaborate dbd_$unit from the run's file list, see $log"
+  if grep -vxF "$(printf "warning: '%s' not found in any source file\n" $(flow SRAM_MACROS))" "$log" |
+    grep -v "^  note: referenced in file "; then
+    fail "$unit" "slang reported the lines above on dbd_$unit, see $log"
+  fi
+  [ -s "$deps" ] || fail "$unit" "slang listed no file for dbd_$unit"
+  while read -r file; do
+    [[ $file == rtl/* ]] || fail "$unit" "dbd_$unit uses $file, outside the run's rtl/"
     cmp -s "$root/$file" "$work/src/$file" || fail "$unit" "run made from another version of $file"
-  done
+  done <"$deps"
+
   settings() {
     awk -v unit="$unit" '/^ *export /; $1 == "LAYOUT_DEFINES_" unit || $1 == "LAYOUT_LIST_" unit
       $1 ~ /_UNITS$/ && $1 != "LAYOUT_UNITS" { member = 0; for (i = 3; i <= NF; i++) member += $i == unit; print $1, member }' "$1"
