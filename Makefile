@@ -78,9 +78,10 @@ PNR_TARGET ?= finish
 pnr:
 	scripts/pnr.sh $(UNIT) $(PNR_TARGET)
 
-# The final figures of every finished layout run into the README table.
+# The final figures of the layout runs into the README table: every unit of LAYOUT_UNITS, or
+# only the rows of PNR_UNITS when it is set.
 pnr_report:
-	scripts/pnr_report.sh
+	scripts/pnr_report.sh $(PNR_UNITS)
 
 # GATE LEVEL (outside CI)
 # The synthesized netlist through reset from unknown state in Icarus, and one top-level test.

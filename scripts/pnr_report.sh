@@ -2,7 +2,8 @@
 # Read the final reports of the layout runs into the README table: scripts/pnr_report.sh [UNIT...]
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-units=${*:-$(sed -n 's/^LAYOUT_UNITS = //p' "$root/syn/config.mk")}
+order=$(sed -n 's/^LAYOUT_UNITS = //p' "$root/syn/config.mk")
+units=${*:-$order}
 [ -n "$units" ] || { echo "FAIL pnr_report: no units named"; exit 1; }
 
 fail() { echo "FAIL pnr_report $1: $2"; exit 1; }
@@ -84,20 +85,27 @@ for unit in $units; do
 done
 
 # README TABLE
-# The rows replace everything between the two marker lines.
+# The rows of the units read replace their earlier rows, and the rows of units not named stay,
+# so runs made on another machine keep their figures. Rows follow the order of LAYOUT_UNITS.
 readme=$root/README.md
 grep -q '^<!-- pnr table begin -->$' "$readme" && grep -q '^<!-- pnr table end -->$' "$readme" ||
   fail README "no pnr table markers"
-table="| Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |"$'\n'
-table+="|---|---|---|---|---|---|---|---|---|---|"$'\n'"$rows"
-TABLE="$table" python3 - "$readme" <<'PY'
-import os, re, sys
+ROWS="$rows" ORDER="$order" python3 - "$readme" <<'PY'
+import os, sys
 path = sys.argv[1]
 text = open(path).read()
 begin, end = "<!-- pnr table begin -->\n", "<!-- pnr table end -->"
 head, rest = text.split(begin, 1)
-_, tail = rest.split(end, 1)
-open(path, "w").write(head + begin + os.environ["TABLE"] + end + tail)
+old, tail = rest.split(end, 1)
+lines = [line for line in old.splitlines() if line.startswith("|")]
+header, rows = lines[:2], {}
+for line in lines[2:] + os.environ["ROWS"].splitlines():
+    rows[line.split("|")[1].strip()] = line
+order = os.environ["ORDER"].split()
+names = sorted(rows, key=lambda n: (order.index(n) if n in order else len(order), n))
+header = header or ["| Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |",
+                    "|---|---|---|---|---|---|---|---|---|---|"]
+open(path, "w").write(head + begin + "\n".join(header + [rows[n] for n in names]) + "\n" + end + tail)
 PY
 if [ -n "$misses" ]; then
   printf '%s' "$misses" | sed 's/^/FAIL pnr_report /'

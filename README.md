@@ -186,7 +186,7 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | ldpc | 8 of the 64 lanes | Each lane and its control copy per 4 lanes are the full-size ones, every RAM keeps its depth, and the matrix RAM, prefetch, issue and controller are full size. The rotators have 3 of their 6 levels and the CRC takes 8 bits per clock, so their full-size timing is from `make synth`. |
 | out | 2 VNOs and 2 carriers | Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. |
 
-`make pnr_report` reads the final reports of each finished run into the table below: router DRC from the detailed router, unrouted nets from the database, and the worst slack per corner by OpenSTA on the extracted parasitics, against this revision's `syn/constraint.sdc`. A run counts only if it was made from this revision's sources of the modules it holds and from the same flow settings, so a stale run fails the report.
+`make pnr_report` reads the final reports of each finished run into the table below (`make pnr_report PNR_UNITS="a b"` rewrites only those rows and keeps the others): router DRC from the detailed router, unrouted nets from the database, and the worst slack per corner by OpenSTA on the extracted parasitics, against this revision's `syn/constraint.sdc`. A run counts only if it was made from this revision's sources of the modules it holds and from the same flow settings, so a stale run fails the report.
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
