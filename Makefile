@@ -10,9 +10,11 @@ all: lint elab test
 
 # LINT
 # Verilator -Wall and slang -Weverything on the top level and on every unit file list that layout takes.
-# Any warning fails. Waivers are kept in rtl/dbd_lint.vlt and rtl/dbd_lint_slang.f, each with its reason,
+# Any warning fails. Waivers are kept in rtl/dbd_lint.vlt, rtl/dbd_lint_slang.f and rtl/dbd_lint_slang_macros.f, each with its reason,
 # so a waiver comment or diagnostic pragma in the RTL fails too.
 LINT_UNITS := ddc mf btp det lre hdr trk dmp sch ldpc out
+# The top as laid out, with the RAM wrappers on the PDK's SRAM macros and their simulation models.
+SRAM_MODELS := $(sort $(wildcard dv/models/*.sv))
 lint:
 	@mkdir -p build/lint
 	@status=0; \
@@ -29,7 +31,12 @@ lint:
 	  slang $(INC) -f $$list --top $$top -Weverything -Werror --error-limit 0 -f rtl/dbd_lint_slang.f -q \
 	    >build/lint/$$build.slang.log 2>&1 || { cat build/lint/$$build.slang.log; echo "FAIL lint: slang $$list"; status=1; }; \
 	done; \
-	[ $$status = 0 ] && echo "PASS lint: top and $(words $(LINT_UNITS)) units"; \
+	verilator --lint-only -Wall $(INC) rtl/dbd_lint.vlt -DDBD_SRAM_MACROS $(SRAM_MODELS) -f $(TOP_F) --top-module dbd_top \
+	  >build/lint/macros.verilator.log 2>&1 || { cat build/lint/macros.verilator.log; echo "FAIL lint: verilator macro build"; status=1; }; \
+	slang $(INC) -DDBD_SRAM_MACROS $(SRAM_MODELS) -f $(TOP_F) --top dbd_top -Weverything -Werror --error-limit 0 \
+	  -f rtl/dbd_lint_slang.f -f rtl/dbd_lint_slang_macros.f -q \
+	  >build/lint/macros.slang.log 2>&1 || { cat build/lint/macros.slang.log; echo "FAIL lint: slang macro build"; status=1; }; \
+	[ $$status = 0 ] && echo "PASS lint: top, $(words $(LINT_UNITS)) units and the top with SRAM macros"; \
 	exit $$status
 
 # ELABORATION

@@ -13,6 +13,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/dbd_rst_sync.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dbd_ram_sp.v" -match "*'rdata_pad'*"
 // Bits above WIDTH in the last macro slice of the two-port wrapper are padding and never read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dbd_ram_1r1w.v" -match "*'macro_rdata_pad'*"
+// The read word of the two-port macro branch has the same padding above WIDTH.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/dbd_ram_1r1w.v" -match "*'read_word_pad'*"
 
 // TOP LEVEL
 // The preamble phase estimate is applied inside the lre derotator, and no later unit needs it.

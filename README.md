@@ -61,7 +61,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Weverything` on `rtl/dbd_top.f` and every unit file list; any warning fails; waivers only in `rtl/dbd_lint.vlt` and `rtl/dbd_lint_slang.f`, one reason each |
+| `make lint` | Verilator `-Wall` and slang `-Weverything` on `rtl/dbd_top.f`, every unit file list and the top with the RAM wrappers on SRAM macros (`DBD_SRAM_MACROS`, as laid out); any warning fails; waivers only in `rtl/dbd_lint.vlt`, `rtl/dbd_lint_slang.f` and `rtl/dbd_lint_slang_macros.f`, one reason each |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every line of `dv/tests.txt`: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (`COVERAGE=0` leaves them out); the first test of every build starts first, then the top-level runs; held to 2 cores (`taskset -c 0,1`) the unit and model tests took 1,211 CPU seconds and each top-level run about 80 |
 | `make coverage` | the line, branch and cover-point counts of the last `make test`, merged into `build/coverage/report.txt` (the tests run again first when the sources changed since); fails on a cover point of the top or of a unit checker without a hit unless `dv/cover_holes.txt` lists it |
@@ -80,7 +80,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 
 | Check | Target | Result |
 |---|---|---|
-| Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level and the 11 unit file lists (30 s) |
+| Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (63 s held to two cores) |
 | Elaboration | `make elab` | no latch, loop, undriven or multiply driven net (23 s) |
 | Tests | `make test` | all 145 entries of `dv/tests.txt` pass (103 unit and back-end runs with the `meet_*` benches, 38 top-level scenarios, 4 model scripts), none marked known, each failing also on a non-zero simulator or check exit (873 s on 8 cores) |
 | Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.3% of branches over 141 runs, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit; 19 of the 20 unit checker cover points hit, and the hole `c_fill_before_first` of the det checker is listed in `dv/cover_holes.txt` (Known issues) |
