@@ -36,12 +36,14 @@ LAYOUT_LIST_trk_rd_burst = trk
 LAYOUT_LIST_trk_rd_hdr = trk
 LAYOUT_LIST_trk_rd_req = trk
 # The reader is 59,518 cells in the flow's synthesis, and its queue stage alone 41,180, nearly
-# all in the flops of the per-carrier queues, so that stage is laid out with 4 carriers.
-LAYOUT_DEFINES_trk_rd_sched = -D DBD_LAYOUT_NCAR=4
+# all in the flops of the per-carrier queues. That stage runs at full size, because at fewer
+# carriers its 3-bit carrier index could point past the per-carrier queues.
 LAYOUT_LIST_trk_rot = trk
 LAYOUT_LIST_trk_wr = trk
 LAYOUT_LIST_lre_derot = lre
 LAYOUT_LIST_lre_buf = lre
+# At 32 entries the 7-bit buffer addresses can point past the flop arrays, so this run is not a
+# legal design (README known issues). Only 128 entries would fill the address.
 LAYOUT_DEFINES_lre_buf = -D DBD_LAYOUT_LRE_BUF_DEPTH=32
 LAYOUT_LIST_lre_ctrl = lre
 LAYOUT_LIST_lre_corr = lre
@@ -66,9 +68,13 @@ SKIP_INCREMENTAL_REPAIR_UNITS = ldpc
 export SKIP_INCREMENTAL_REPAIR = $(if $(filter $(UNIT),$(SKIP_INCREMENTAL_REPAIR_UNITS)),1,0)
 
 # out: per-VNO rings, statistics and registers are the bulk, so two VNOs and two carriers.
+# This run is not a legal design, because the register reads and the builder and release round
+# robins keep 3-bit VNO and carrier numbers (README known issues).
 LAYOUT_DEFINES_out = -D DBD_LAYOUT_NVNO=2 -D DBD_LAYOUT_NCAR=2
 
 # sch: 32 of the 128 descriptors, so the descriptor flop arrays shrink and the metadata RAM stays in macros.
+# This run is not a legal design, because descriptor numbers from the ports keep 7 bits and index
+# the shrunk arrays directly (README known issues).
 LAYOUT_DEFINES_sch = -D DBD_LAYOUT_NDESC=32
 
 # dmp: its demapper datapath alone is past 40,000 cells and has no size of its own, so the unit is

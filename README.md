@@ -177,14 +177,14 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 |---|---|---|
 | hdr, btp | whole unit | under 40,000 cells |
 | ddc | `ddc`, the whole unit with 1 of its 8 slots and 1 of its 7 halfband stages | The 8 slots are identical, and the slot keeps its mixer, its halfband engine at full width and a stage with its tap store and lane copies. The 7-way stage read select becomes 1-way, and the ADC bus and strobe reach 1 mixer instead of 8, so their full-size timing is from `make synth`. |
-| mf | `mf_ctl` (calendar, input FIFOs, Farrow phase, sample history, stage tags, output counts) at 6 of 8 carriers; `mf_farrow`, one Farrow component; `mf_rrc`, 2 carriers and 9 taps | `dbd_mf` holds only connections. Every per-carrier FIFO and register set of `mf_ctl` is the full-size one and the carrier index keeps its 3 bits (37,665 cells at 8 carriers). The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete. |
+| mf | `mf_ctl` (calendar, input FIFOs, Farrow phase, sample history, stage tags, output counts) at full size; `mf_farrow`, one Farrow component; `mf_rrc`, 2 carriers and 9 taps | `dbd_mf` holds only connections. `mf_ctl` is 37,665 cells and runs whole, because at fewer carriers its 3-bit carrier index could point past the per-carrier arrays. The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete, and the line RAMs take the low bit of the carrier number (`MF_INDEX_W`). |
 | det | `det_taps` (the correlator's tap array, 15 of 95 taps), `det_metric`, `det_acq`, `det_regs`, `det_sym`, `det_samp`, `det_ctx`, `det_gardner`, `det_buf`, `det_winq` at full size, and `det_interp` (on-time point only) | The unit top holds only instances and wires. Every tap is the same delay pair, term select and adder input, and both adder levels keep their groups of 4. At 15 taps the final sum adds 1 group instead of 6, and the leaving-tap select of the power window has 16 inputs instead of 96, so their full-size timing is from `make synth`. The correlator's own pipeline control (input register, valid, last and offset delays, output register) is in no run and is timed by `make synth` only. The interpolator's mid-point is the same circuit as its on-time point. |
-| lre | `lre_buf` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries; `lre_corr` at 4 of 8 lanes; `lre_ctrl`, `lre_weigh`, `lre_phase`, `lre_derot` at full size | The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth); at 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by `make synth`. The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8. |
-| trk | `trk_store` (symbol store and its two macros, preamble statistics, burst-end register), `trk_est`, `trk_rot`, `trk_wr`, and the reader as `trk_rd_sched` at 4 carriers, `trk_rd_burst`, `trk_rd_hdr`, `trk_rd_req` at full size | The shared CORDICs and multipliers are the bulk and have no size of their own. The reader is 59,518 cells and its queue stage 41,180, nearly all per-carrier queue flops; at 4 carriers each queue, pointer set and RAM row is the full-size one, and the pick and read selects serve 4 entries instead of 8. |
+| lre | `lre_buf` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries; `lre_corr` at 4 of 8 lanes; `lre_ctrl`, `lre_weigh`, `lre_phase`, `lre_derot` at full size | The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth); at 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by `make synth`. The 32-entry run is not a legal design, because its 7-bit addresses can reach past the buffers (Known issues). The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8. |
+| trk | `trk_store` (symbol store and its two macros, preamble statistics, burst-end register), `trk_est`, `trk_rot`, `trk_wr`, and the reader as `trk_rd_sched`, `trk_rd_burst`, `trk_rd_hdr`, `trk_rd_req`, all at full size | The shared CORDICs and multipliers are the bulk and have no size of their own. The reader is 59,518 cells, so it runs as its four modules. Its queue stage `trk_rd_sched` is 41,180 cells, nearly all per-carrier queue flops, and runs at full size, because at fewer carriers its 3-bit carrier index could point past the queues. |
 | dmp | `dmp_stage`, `dmp_proj`, `dmp_metric`, `dmp_demap`, the four modules of the unit, each at full size | Every path between the four modules starts and ends at a flop, so each run times all of its own paths. |
-| sch | 32 of the 128 descriptors | The LLR buffer (6 macros), its port, the page search, admission and the scheduler of 8 VNOs are full size. The per-descriptor arrays shrink and the descriptor search has 5 levels instead of 7, so its full-size timing is from `make synth`. |
+| sch | 32 of the 128 descriptors | The LLR buffer (6 macros), its port, the page search, admission and the scheduler of 8 VNOs are full size. The per-descriptor arrays shrink and the descriptor search has 5 levels instead of 7, so its full-size timing is from `make synth`. The 32-descriptor run is not a legal design, because descriptor numbers from the ports keep 7 bits (Known issues). |
 | ldpc | 8 of the 64 lanes | Each lane and its control copy per 4 lanes are the full-size ones, every RAM keeps its depth, and the matrix RAM, prefetch, issue and controller are full size. The rotators have 3 of their 6 levels and the CRC takes 8 bits per clock, so their full-size timing is from `make synth`. |
-| out | 2 VNOs and 2 carriers | Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. |
+| out | 2 VNOs and 2 carriers | Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. This run is not a legal design, because VNO and carrier numbers keep 3 bits (Known issues). |
 
 `make pnr_report` reads the final reports of each finished run into the table below: router DRC from the detailed router, unrouted nets from the database, and the worst slack per corner by OpenSTA on the extracted parasitics, against this revision's `syn/constraint.sdc`. A run counts only if it was made from this revision's sources of the modules it holds and from the same flow settings, so a stale run fails the report.
 
@@ -205,10 +205,13 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 
 - Layout: only btp meets every check of `make pnr` on this revision, so the release checks of layout are not met. hdr, in its third attempt, is routed with no DRC violation and meets setup (+1.06 ns), but misses hold by 0.10 ns at the slow corner and 0.06 ns at the fast one on three input pins of its 256 x 32 two-port SRAM (`u_soft_ram`), which is its best figure. The flow repairs hold only before detailed routing, on estimated wires, so a hold repair after detailed routing or a wider hold margin for that macro's pins would be needed, and neither was run. out (2 VNOs, 2 carriers) stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow at 16% usage), and its best figure is +0.23 ns after clock-tree synthesis. `syn/config.mk` now puts out beside sch in `WIDE_MACRO_UNITS` (the platform's 40 um macro halo and a 30% core utilization), which no run has tried yet. sch and ldpc were not run again after their second attempts: sch's best figure is +0.01 ns after clock-tree synthesis (its second run stopped in global routing with congestion around its 12 macros, 551 overflow at 6.8% usage, and `syn/config.mk` now gives it the platform's 40 um macro halo and a 30% core utilization, which no run has tried), and ldpc's is +0.61 ns after clock-tree synthesis (its global routing stopped with GRT-0183 in the reroute after repair, and the resumed run without that repair did not finish). ddc (1 slot, 1 stage) was never run whole. The sub-unit runs of mf, det, lre, trk and dmp were not run on this revision. Of them det_regs met every check on an earlier revision with the same sources, but its run folder is not on this machine. Each detailed route of this revision's runs took about 85 minutes on three threads, from about 13,000 Metal2 violations in its first iteration.
 - Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own. Both ran with the gate-level scripts of the commit before the audit merge, which did not yet compare the netlist's source digest, on the netlists of this revision's `make synth`. That run wrote no digest for the block, so the current scripts refuse its block netlist until `make synth` runs again.
-- Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
+- Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
-- lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run, and at 4 carriers the `trk_rd_sched` run keeps a 3-bit carrier index that can point past its arrays.
+- lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run.
+- The `lre_buf` layout run (32 of 96 entries) is not a legal design. Its buffer RAMs are 32-entry flop arrays in `dbd_ram_1r1w` addressed with 7 bits (the fill count, the replay index and both engine addresses), so preamble symbols 32 to 95 are written and read past the array. Only 128 entries would fill the address, more than the 96 of full size (96,454 cells), so a legal reduced run needs an RTL change that narrows or guards the buffer address.
+- The `out` layout run (2 VNOs, 2 carriers) is not a legal design. The register reads of `dbd_out_regs` select carrier and VNO fields with the 3-bit field of the APB address (`cfg_car_nco[car_index*32+:32]` and 20 more part-selects), past vectors of 2 entries. The builder's round robin (`pick_next <= pick_vno + 1'b1`) reaches VNO numbers 2 and 3, whose part-selects of `ring_log2`, `ring_prod_next`, `slot_valid`, `ring_stride` and `ring_base` lie past their vectors and whose queue pop matches no queue, and the release round robin of `dbd_out_track` (`rel_next <= rel_vno + 1'b1`) also reaches 2 and 3, so its slot update matches no VNO. Every count under 8 keeps these and out is 124,057 cells at full size, so a legal reduced run needs an RTL change that narrows these numbers.
+- The `sch` layout run (32 of 128 descriptors) is not a legal design. The descriptor numbers on its ports (`dmp_end_desc`, `dmp_wr_desc`, `ldpc_done_desc`, `out_rel_desc`) keep 7 bits and index the 32-entry arrays `desc_vno`, `pend_reason`, `next_desc` and the Es/N0 RAM and the 128-entry page table directly. Only 128 descriptors fill the index and sch is 94,014 cells at full size, so a legal reduced run needs an RTL change that narrows or guards these numbers.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not been reviewed against the block-level timing, so copies that the block does not need are still in the RTL, and synthesis may merge copies that have the same data, enable and reset (DR-52).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, several units replicate control registers for fan-out, and the block-power Es/N0 estimate added about 48,000 cells of wide products to trk, where the block-power sum rides the CORDIC tag through stages that only the header estimate needs.
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
