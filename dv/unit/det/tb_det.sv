@@ -425,6 +425,9 @@ module tb_det;
     byte op;
     int unsigned a, b, c, d, e, f, g, h, k;
     longint unsigned t;
+    bit [7:0] en_mask, en_value;  // K lines waiting for their sample line
+    en_mask  = '0;
+    en_value = '0;
     fd = open_vec("det_stim.txt");
     while ($fgets(
         line, fd
@@ -432,7 +435,13 @@ module tb_det;
       if (line.len() < 2 || line[0] == "#") continue;
       op   = line[0];
       line = line.substr(2, line.len() - 1);
+      if (en_mask != 0 && op != "K" && op != "M") fail({"a K line must be followed by a sample line: ", line});
       case (op)
+        "K": begin
+          need_fields($sscanf(line, "%h %h", a, b), 2, line);
+          en_mask[a[2:0]]  = 1'b1;
+          en_value[a[2:0]] = b[0];
+        end
         "C": begin
           if ($sscanf(line, "%h %h %h %h %h %h %h %h %h", a, b, c, d, e, f, g, h, k) != 9) begin
             $fatal(1, "FAIL det: carrier line without its nine fields: %s", line);
@@ -473,6 +482,8 @@ module tb_det;
         "M": begin
           need_fields($sscanf(line, "%h %h %h %h %h %h", a, b, c, d, e, f), 6, line);
           @(negedge clk);
+          cfg_car_en = (cfg_car_en & ~en_mask) | (en_value & en_mask);
+          en_mask = '0;
           mf_valid = 1'b1;
           mf_car = a[2:0];
           mf_i = b[15:0];
@@ -510,6 +521,7 @@ module tb_det;
         default: fail({"unknown stimulus line ", line});
       endcase
     end
+    if (en_mask != 0) fail("a K line at the end of the stimulus");
     $fclose(fd);
   endtask
 

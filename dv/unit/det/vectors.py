@@ -38,7 +38,9 @@ class Lane:
     jump_at: int = 0     # first sample whose count jumps by jump, see det.Samples
     jump: int = 0
     fdelay: int = 0      # CAR_FDELAY, filter delay in samples
-    cut: tuple = None    # (n, g): disabled g clocks after the write of sample n, the next lane enabled 300 later
+    cut: tuple = None    # (n, g[, low]): disabled g clocks after the write of sample n, the next lane enabled low
+                         # clocks later (300 when not given)
+    phase: tuple = None  # (residue, modulus) of every sample's clock, None for a random offset
 
 
 @dataclass
@@ -227,6 +229,36 @@ def directed(seed_name, rng):
                                     start=start))
             start += 160
         return [lane], int(lane.bursts[-1].at) + 2000
+    if seed_name == 'first_slot_early':
+        # The marker is on the epoch's first sample and the slot starts at it, with W = 10 at F = 20, so the
+        # span starts at sample 0. The preamble sits at the earliest searched offset, so the first symbol
+        # needs sample -1.
+        lane = Lane(3, CLOCK_HZ / (2 * 16e6), 64, 10, 1, 0, 1024, 0xB8, 6000, fdelay=20, markers={1: 1})
+        at = 1.2
+        lane.bursts = [Plan(3, 2, 0, at, 0, MC_QPSK, start=0),
+                       Plan(3, 4, 1, at + 2 * (lane.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 150.6, 0,
+                            MC_QPSK)]
+        return [lane], int(lane.bursts[-1].at) + 2000
+    if seed_name == 'refill_across_disable':
+        # Each epoch but the last is disabled for 3 clocks, 0 to 2 clocks after a header word is written,
+        # while the other six carriers write a word in each of the 6 clocks after that word, so the refill of
+        # the word is held by writes through the disable and the enable. The last epoch's burst must then run
+        # to END DONE on the same carrier.
+        helpers = [Lane(car, 16, 32, 2, 0, 600 + 64 * index, 64, 0x98, 3000, phase=(10 + index, 16))
+                   for index, car in enumerate((0, 1, 2, 3, 5, 6))]
+        epochs = []
+        for sfn, wait in ((1, 0), (2, 1), (3, 2)):
+            lane = Lane(4, 64, 32, 2, 2, 300, 256, 0x98, 6000, markers={sfn: 40}, count=203, cut=(203, wait, 3),
+                        phase=(57, 64))
+            lane.bursts = [Plan(4, 1 + sfn, sfn, 80.3, 0, MC_QPSK, sfn=sfn)]
+            epochs.append(lane)
+        last = Lane(4, 64, 32, 2, 2, 300, 256, 0x98, 6000, markers={0: 40}, phase=(57, 64))
+        last.bursts = [Plan(4, 6, 4, 80.6, 1, MC_QPSK, sfn=0)]
+        last.count = int(last.bursts[0].at) + 2 * (last.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 100
+        clocks = sum(lane.count * lane.period + 200 for lane in epochs + [last])
+        for helper in helpers:
+            helper.count = int(clocks // helper.period)
+        return epochs + [last] + helpers, 0
     if seed_name == 'before_first':
         lane = Lane(1, CLOCK_HZ / (2 * 0.25e6), 32, 16, 2, 0, 128, 0x98, 6000, markers={1: 13})
         at = 29.3
@@ -350,14 +382,21 @@ def build(seed_name):
     # per clock sample arrivals, one carrier per clock
     signals = {key: lane_signal(rng, lane, lane.count, uw) for key, lane in enumerate(lanes)}
     arrivals = []
+    quick = set()                        # (lane, enable) of the switches made in the clock of a sample
     for key, lane in enumerate(lanes):
-        offset = int(rng.integers(0, int(lane.period)))
+        if lane.phase is None:
+            offset = int(rng.integers(0, int(lane.period)))
+        else:
+            residue, modulus = lane.phase
+            offset = (residue - begin(lane)) % modulus
         for n in range(1, lane.count + 1):
             arrivals.append((int(offset + n * lane.period) + begin(lane), lane.car, n, key))
         if lane.cut:
-            sample, wait = lane.cut
+            sample, wait, *low = lane.cut
             lane.disable_at = int(offset + sample * lane.period) + begin(lane) + 1 + wait
-            lanes[key + 1].enable_at = lane.disable_at + 300
+            lanes[key + 1].enable_at = lane.disable_at + (low[0] if low else 300)
+            if low and low[0] < 300:
+                quick.update({(key, 0), (key + 1, 1)})
     arrivals.sort()
     switches = sorted([(lane.enable_at, key, 1) for key, lane in enumerate(lanes) if lane.enable_at]
                       + [(lane.disable_at, key, 0) for key, lane in enumerate(lanes) if lane.disable_at])
@@ -385,8 +424,12 @@ def build(seed_name):
     last = 0
     index = 0
     for target, car, n, key in arrivals:
+        attached = []
         while switches and switches[0][0] <= target:
             at, switched, enable = switches.pop(0)
+            if (switched, enable) in quick:
+                attached.append((switched, enable))
+                continue
             gap = at - last - 1
             if gap > 0:
                 emit('W %x' % gap, gap)
@@ -411,6 +454,11 @@ def build(seed_name):
         if gap > 0:
             emit('W %x' % gap, gap)
         last = target
+
+        # A K line changes only the enable, in the clock of the sample line after it.
+        for switched, enable in attached:
+            (enabled_at if enable else disabled_at)[switched] = clock
+            emit('K %x %x' % (lanes[switched].car, enable), 0)
         i, q = signals[key][0][n], signals[key][1][n]
         sfn = marks[key].get(n)
         stores[key].put(n, int(i), int(q), clock)
@@ -546,7 +594,8 @@ def require(condition, text):
         raise ValueError('case misses its point: ' + text)
 
 
-def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, enabled_at):
+def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, switching):
+    enabled_at, disabled_at, _ = switching
     if seed_name == 'full_queue':
         bursts = lanes[0].bursts
         require(len({window_clock[id(b)] for b in bursts}) == 5, 'five windows in five clocks')
@@ -675,6 +724,47 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
         require(codes.count(det.EVT_DETECT) >= 4 and codes.count(det.EVT_NO_DETECT) >= 4,
                 'empty windows both detected and not detected')
         require(all(outcomes[id(b)][1] in (None, det.END_REJECT) for b in lane.bursts), 'no header passes')
+    elif seed_name == 'first_slot_early':
+        lane = lanes[0]
+        first, second = lane.bursts
+        start, p0 = window_start(lane, first)
+        s0, _ = det.span(p0, lane.l0, lane.win)
+        acq = outcomes[id(first)][2]
+        require(lane.markers[1] == 1 and start == 0 and s0 == 0, 'span of the first slot starts at sample 0')
+        require(first.at - p0 >= -2 * lane.win, 'first preamble inside the searched offsets')
+        require(acq is not None and acq.n_det - p0 == -2 * lane.win, 'first burst found at the earliest offset')
+        track = det.Track(stores[0].ri, stores[0].rq, acq.pos0, lane.l0, lane.loop)
+        require(track.sample_span()[0] < 0, 'first symbol reads a word before the first sample')
+        require(lane.count < 4 * lane.rsize, 'region never filled, so the negative test applies')
+        require(outcomes[id(first)][:2] == (det.EVT_DETECT, None)
+                and sorted((port, code) for port, vno, code in events if vno == first.vno)
+                == [(0, det.EVT_WINDOW), (1, det.EVT_DETECT), (1, det.EVT_OVERRUN)], 'first burst dropped in Collect')
+        require(not any(c[1] == first.vno for c in contexts), 'no burst context for the first burst')
+        require(outcomes[id(second)][:2] == (det.EVT_DETECT, det.END_DONE), 'second burst done')
+    elif seed_name == 'refill_across_disable':
+        cut = [lane for lane in lanes if lane.cut]
+        last = lanes[len(cut)]
+        writes = set()
+        for store in stores.values():
+            written = store.clock[3::4]
+            writes.update(int(clock) + 1 for clock in written[written >= 0])
+        for key, lane in enumerate(cut):
+            burst = lane.bursts[0]
+            header = outcomes[id(burst)][2].n_det + 2 * lane.l0
+            sample, wait, low = lane.cut
+            word = stores[key].word_written(sample)
+            require(sample % 4 == 3 and header < sample < header + 2 * HDR_SYMBOLS,
+                    'epoch of burst %d ends at a word of its header' % burst.slot)
+            require(disabled_at[key] == word + wait and enabled_at[key + 1] == disabled_at[key] + low and low >= 3,
+                    'carrier low for %d clocks from %d clocks after the word' % (low, wait))
+            require(all(clock in writes for clock in range(word, enabled_at[key + 1] + 2)),
+                    'a write in every clock from the word to the clock after the enable')
+            require(outcomes[id(burst)][:2] == (det.EVT_DETECT, None)
+                    and sorted((port, code) for port, vno, code in events if vno == burst.vno)
+                    == [(0, det.EVT_WINDOW), (1, det.EVT_DETECT), (1, det.EVT_CAR_DISABLED)],
+                    'burst %d detected and dropped once, at the disable' % burst.slot)
+        require(not any(c[1] != last.bursts[0].vno for c in contexts), 'no context for a burst cut in Collect')
+        require(outcomes[id(last.bursts[0])][:2] == (det.EVT_DETECT, det.END_DONE), 'burst after the last enable done')
     elif seed_name == 'before_first':
         lane = lanes[0]
         first, second = lane.bursts
@@ -695,7 +785,7 @@ def write(seed_name, out):
     lanes, lines, stores, window_clock, uw, eta, sftimes, switching = build(seed_name)
     symbols, contexts, responses, events, outcomes = run_model(lanes, stores, window_clock, uw, eta, sftimes,
                                                                switching)
-    check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, switching[0])
+    check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, switching)
     with open(os.path.join(out, 'det_stim.txt'), 'w') as handle:
         handle.write('\n'.join(lines) + '\n')
     with open(os.path.join(out, 'det_resp.txt'), 'w') as handle:

@@ -207,7 +207,7 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own. Both ran with the gate-level scripts of the commit before the audit merge, which did not yet compare the netlist's source digest, on the netlists of this revision's `make synth`. That run wrote no digest for the block, so the current scripts refuse its block netlist until `make synth` runs again.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search, trk reader picks) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
-- det: a buffer refill held back by sample writes while a carrier is disabled for two or more clocks, and checked after the carrier is enabled again, is answered twice (as overwritten, then as not yet written), and `a_fill_settles` would fire. The carrier does not hang, because the first answer releases the pending word, and no test reaches it (it needs three or more sample writes in a row during the disable). An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
+- det: a buffer refill held back by sample writes while its carrier is disabled, and still held when the carrier is enabled again, is not settled in the first clock without a write, so `a_fill_settles` fires. The det seed `refill_across_disable` drives this and is marked known in `dv/tests.txt`. Its carrier is disabled for 3 clocks in the Collect phase of a burst, 0, 1 or 2 clocks after a header word is written, while the six other carriers write a word in every clock from that word to the clock after the enable. The assertion fires for the disables 1 and 2 clocks after the word, where the refill of that word is answered as overwritten in the clocks in which the carrier is low, and is then neither granted nor overrun in the first clock without a write. The request drops in the next clock, so the carrier does not hang. Run past the assertion (`+verilator+error+limit+100`), every output matches the model: each cut burst gives DETECT and CAR_DISABLED once, no OVERRUN is counted, and the burst after the last enable ends with END DONE. An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run, and at 4 carriers the `trk_rd_sched` run keeps a 3-bit carrier index that can point past its arrays.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not been reviewed against the block-level timing, so copies that the block does not need are still in the RTL, and synthesis may merge copies that have the same data, enable and reset (DR-52).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, several units replicate control registers for fan-out, and the block-power Es/N0 estimate added about 48,000 cells of wide products to trk, where the block-power sum rides the CORDIC tag through stages that only the header estimate needs.
@@ -217,7 +217,7 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. The model gives the overruns after admission as possible, not sure, and `random_north_sea` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`, `irq_drop_sweep`, `irq_bus_error_sweep`) find the clock in which RECORD, DROP or BUS_ERROR sets from the `irq` port, so they rest on the specified one-clock delay from status to line. DROP is swept on 'no detect' drops only, whose clock `irq_drop_sweep` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons; the DROP that the 'bus error' drop sets in `irq_bus_error_sweep` is masked and left out of its comparison. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
-- Coverage: since `make coverage` checks the unit checkers' cover points as well as those of the top, the det checker's `c_fill_before_first` (a refill request for a word before the carrier's first sample) is a hole: no det unit seed reaches it, nor any of the 14 top-level scenarios whose coverage data was at hand (the other top-level runs were not measured with counters for this change). The det seed `before_first` reads before sample 0 only in its acquisition span and ends that window as an overrun in Collect, so the refill path is not reached. It is listed in `dv/cover_holes.txt`; a seed that refills before the first sample, or a cover on the path that seed does take, is still to be written. `c_full_queue` of the same checker watched only carrier 0's window queue, while the seed `full_queue` fills carrier 2's, and now watches every carrier.
+- Coverage: `make coverage` checks the cover points of the unit checkers as well as those of the top. The det checker's `c_fill_before_first` (a refill request for a word before the carrier's first sample) is now hit by the det seed `first_slot_early`, whose first slot starts at the marker on the epoch's first sample and whose burst lies at the earliest searched offset, so the span starts at sample 0 and the first symbol needs sample -1. That run with coverage counters (`COVERAGE=1 scripts/run_unit.sh det first_slot_early`) hits it once, and the point is no longer listed in `dv/cover_holes.txt`. `make coverage` was not run again for this, so its row in the Results is still that of the earlier revision, with the point as a listed hole. `c_full_queue` of the same checker watched only carrier 0's window queue, while the seed `full_queue` fills carrier 2's, and now watches every carrier.
 - Test weaknesses found by reading the testbenches and scripts and not fixed: `$fscanf` in Verilator reads across line ends, so a short line of `apb.txt` can take the first field of the next line; the hdr bench still passes a case with no events and no admissions; `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design; `dv/model/compare_buses.py` (run by `dv/top/run_buses.sh`, outside `make test`) reads a missing model stage file as empty; `make pnr_report` finds the modules of a run by a pattern over instantiations, so an instance that the pattern misses escapes its source comparison.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
