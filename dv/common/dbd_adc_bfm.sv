@@ -51,16 +51,36 @@ module dbd_adc_bfm #(
     $display("adc_bfm: gaps before %0d%% of the lines, up to %0d clocks, seed %s", percent, gap_longest, seed_name);
   endtask
 
-  // Reads "percent longest seed_name" from a file that the scenario writes only when it asks for gaps.
+  function automatic int count_fields(input string text);
+    int count = 0;
+    bit in_field = 0;
+    for (int c = 0; c < text.len(); c++) begin
+      bit blank = text[c] == " " || text[c] == "\t" || text[c] == "\n" || text[c] == "\r";
+      if (!blank && !in_field) count++;
+      in_field = !blank;
+    end
+    return count;
+  endfunction
+
+  // Reads the line "percent longest seed_name" from a file that the scenario writes only when it asks for gaps.
   task automatic load_gaps(input string path);
     int fd;
+    int lines = 0;
     int unsigned percent, longest;
     string seed_name;
+    string text;
     fd = $fopen(path, "r");
     if (fd == 0) return;
-    if ($fscanf(fd, "%d %d %s", percent, longest, seed_name) != 3) fail({"cannot read ", path});
-    else set_gaps(percent, longest, seed_name);
+    while ($fgets(text, fd)) begin
+      if (count_fields(text) == 0) continue;
+      lines++;
+      if (lines > 1) fail({"more than one gap line in ", path});
+      else if (count_fields(text) != 3 || $sscanf(text, "%d %d %s", percent, longest, seed_name) != 3)
+        fail({"unreadable gap line in ", path});
+      else set_gaps(percent, longest, seed_name);
+    end
     $fclose(fd);
+    if (lines == 0) fail({"no gap line in ", path});
   endtask
 
   always @(posedge clk) clock_count <= clock_count + 1;
@@ -87,7 +107,7 @@ module dbd_adc_bfm #(
     // Line by line, so that a short line fails instead of taking the fields of the next one.
     while ($fgets(text, fd)) begin
       if ($sscanf(text, "%s", word) != 1) continue;
-      if ($sscanf(text, "%h %h %h %h", v, i, q, s) != 4) begin
+      if ($sscanf(text, "%h %h %h %h", v, i, q, s) != 4 || count_fields(text) != 4) begin
         fail({"unreadable stimulus line ", text});
         break;
       end

@@ -35,29 +35,37 @@ EVENT_NAMES = ['window', 'detect', 'no detect', 'plan conflict', 'carrier disabl
                'header mismatch', 'quota', 'flushed']
 
 
-def read_lines(path, clocked):
+class LogError(Exception):
+    pass
+
+
+def read_lines(path, clocked, width):
+    """Rows of a model stage file or a bus log, each line holding exactly the fields of its bus."""
     rows = []
-    if not os.path.exists(path):
-        return None
-    with open(path) as handle:
-        for text in handle:
-            fields = text.split()
-            if not fields or fields[0].startswith('#'):
-                continue
-            if clocked:
-                rows.append((int(fields[0]), [int(f, 16) for f in fields[1:]]))
-            else:
-                rows.append((None, [int(f, 16) for f in fields]))
+    try:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                fields = text.split()
+                if not fields or fields[0].startswith('#'):
+                    continue
+                if len(fields) != width + int(clocked):
+                    raise LogError('%s line %d: %d fields where %d are needed' % (
+                        path, number, len(fields), width + int(clocked)))
+                try:
+                    if clocked:
+                        rows.append((int(fields[0]), [int(f, 16) for f in fields[1:]]))
+                    else:
+                        rows.append((None, [int(f, 16) for f in fields]))
+                except ValueError:
+                    raise LogError('%s line %d: unreadable: %s' % (path, number, text.strip())) from None
+    except OSError as error:
+        raise LogError('cannot read %s: %s' % (path, error.strerror)) from None
     return rows
 
 
 def last_reset(rtl):
-    path = os.path.join(rtl, 'reset.txt')
-    if not os.path.exists(path):
-        return 0
-    with open(path) as handle:
-        clocks = [int(line) for line in handle if line.strip()]
-    return clocks[-1] if clocks else 0
+    rows = read_lines(os.path.join(rtl, 'reset.txt'), True, 0)
+    return rows[-1][0] if rows else 0
 
 
 def burst_keys(adm_rows):
@@ -138,14 +146,12 @@ def compare_bus(name, kind, model_rows, rtl_rows, model_keys, rtl_keys):
     return problems
 
 
-def compare_events(model_dir, rtl_rows):
+def compare_events(model_rows, rtl_rows):
+    # the model's evt.txt holds counts, as 'vno code count' lines
     expected = Counter()
-    path = os.path.join(model_dir, 'evt.txt')
-    with open(path) as handle:
-        for line in handle:
-            vno, code, count = (int(f, 16) for f in line.split())
-            if code < len(EVENT_NAMES):
-                expected[(vno, code)] = count
+    for _, (vno, code, count) in model_rows:
+        if code < len(EVENT_NAMES):
+            expected[(vno, code)] = count
     seen = Counter((fields[1], fields[2]) for _, fields in rtl_rows)
     problems = []
     for key in sorted(set(expected) | set(seen)):
@@ -166,16 +172,19 @@ def main():
     parser.add_argument('--cases', help='append the first departure as a case to this file')
     args = parser.parse_args()
 
-    start = last_reset(args.rtl)
+    # The model writes every stage file, even an empty one, so a missing file fails instead of
+    # passing as a stage with no transfer.
     model = {}
     rtl = {}
-    for name in list(BUS_FIELDS):
-        model[name] = read_lines(os.path.join(args.model, name + '.txt'), False) or []
-        rows = read_lines(os.path.join(args.rtl, name + '.txt'), True)
-        if rows is None:
-            print('FAIL compare: no %s log in %s' % (name, args.rtl))
-            return 1
-        rtl[name] = [(clock, fields) for clock, fields in rows if clock >= start]
+    try:
+        start = last_reset(args.rtl)
+        for name, widths in BUS_FIELDS.items():
+            model[name] = read_lines(os.path.join(args.model, name + '.txt'), False, len(widths))
+            rows = read_lines(os.path.join(args.rtl, name + '.txt'), True, len(widths))
+            rtl[name] = [(clock, fields) for clock, fields in rows if clock >= start]
+    except LogError as error:
+        print('FAIL compare: %s' % error)
+        return 1
 
     model_keys = burst_keys(model['sch_adm'])
     rtl_keys = burst_keys(rtl['sch_adm'])
@@ -187,7 +196,7 @@ def main():
         status = 'ok' if not found else 'MISMATCH in %d group(s)' % len(found)
         print('%-9s model %6d  rtl %6d  %s' % (name, total, len(rtl[name]), status))
         problems.extend(found)
-    event_problems = compare_events(args.model, rtl['evt'])
+    event_problems = compare_events(model['evt'], rtl['evt'])
     print('%-9s %s' % ('evt', 'ok' if not event_problems else 'MISMATCH'))
     problems.extend(event_problems)
 

@@ -5,6 +5,8 @@ scenario=$1
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$root/build/top
 out=$build/buses_$scenario
+# files of an earlier run would stand in for any that this run fails to write
+rm -rf "$out/stages" "$out/rtl"
 mkdir -p "$out/stages" "$out/rtl"
 cd "$root"
 

@@ -164,9 +164,33 @@ module tb_top;
     errors++;
   endfunction
 
-  // A vector line whose fields do not all parse is an error, never a line with fields left at old values.
-  function automatic void need_fields(input int got, input int want, input string what);
-    if (got != want) fail($sformatf("%s: %0d of %0d fields read", what, got < 0 ? 0 : got, want));
+  // VECTOR LINES
+  // Vector files are read a line at a time, because $fscanf runs on into the next line when one is short.
+  function automatic int count_fields(input string line);
+    int count = 0;
+    bit in_field = 0;
+    for (int c = 0; c < line.len(); c++) begin
+      bit blank = line[c] == " " || line[c] == "\t" || line[c] == "\n" || line[c] == "\r";
+      if (!blank && !in_field) count++;
+      in_field = !blank;
+    end
+    return count;
+  endfunction
+
+  function automatic string chomp(input string line);
+    int last = line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == "\r")) last--;
+    return last < 0 ? "" : line.substr(0, last);
+  endfunction
+
+  // A line must hold exactly the fields of its kind, every one parsed. A bad line fails the run and is not
+  // acted on, so no field is left at an old value.
+  function automatic bit line_fields(input string line, input int parsed, input int want, input string file);
+    int found = count_fields(line);
+    if (parsed == want && found == want) return 1;
+    if (found != want) fail($sformatf("%s: %0d fields where %0d are needed: %s", file, found, want, chomp(line)));
+    else fail($sformatf("%s: unreadable field in %s", file, chomp(line)));
+    return 0;
   endfunction
 
   // WATCHDOG
@@ -222,12 +246,19 @@ module tb_top;
   // A scenario that starts the time base elsewhere than zero gives the first line's timestamp.
   task automatic load_time_base();
     int fd;
+    int lines = 0;
+    string line;
     logic [47:0] value;
     fd = $fopen({vectors, "/timestamp.txt"}, "r");
     if (fd == 0) return;
-    if ($fscanf(fd, "%h", value) == 1) timer.load(value);
-    else fail("timestamp.txt holds no value");
+    while ($fgets(line, fd)) begin
+      if (count_fields(line) == 0) continue;
+      lines++;
+      if (lines > 1) fail($sformatf("timestamp.txt: more than one line: %s", chomp(line)));
+      else if (line_fields(line, $sscanf(line, "%h", value), 1, "timestamp.txt")) timer.load(value);
+    end
     $fclose(fd);
+    if (lines == 0) fail("timestamp.txt holds no value");
   endtask
 
   // INTERRUPT AND PORT HISTORY
@@ -583,6 +614,9 @@ module tb_top;
   // CONFIGURATION SCRIPT
   task automatic run_script();
     int fd;
+    int operations = 0;
+    int parsed;
+    string line;
     string op;
     int unsigned a, d, m;
     logic [31:0] rdata;
@@ -592,21 +626,23 @@ module tb_top;
       fail("no apb.txt");
       return;
     end
-    while ($fscanf(fd, "%s", op) == 1) begin
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s", op) != 1) continue;
+      operations++;
       case (op)
         "W", "WE": begin
-          need_fields($fscanf(fd, "%h %h", a, d), 2, {"apb.txt ", op});
+          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
           apb.write(a[19:0], d, op == "WE", error);
           if (error === 1'b0) follow_ring(a[19:0], d);
         end
         "R": begin
-          need_fields($fscanf(fd, "%h %h %h", a, d, m), 3, "apb.txt R");
+          if (!line_fields(line, $sscanf(line, "%s %h %h %h", op, a, d, m), 4, "apb.txt")) continue;
           apb.read(a[19:0], rdata);
           checks++;
           if ((rdata & m) !== (d & m)) fail($sformatf("APB read %h = %h, expected %h under %h", a, rdata, d, m));
         end
         "T": begin
-          need_fields($fscanf(fd, "%h", a), 1, "apb.txt T");
+          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
           last_t_line = a;
           while (adc.line < a && !adc.done) begin
             @(posedge clk);
@@ -618,16 +654,16 @@ module tb_top;
           end
         end
         "WX": begin
-          need_fields($fscanf(fd, "%h %h", a, d), 2, "apb.txt WX");
+          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
           apb.transfer(1'b1, a[19:0], d, 4'hf, rdata, error);
         end
         "CONSUME": begin
-          need_fields($fscanf(fd, "%h", a), 1, "apb.txt CONSUME");
+          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
           apb.read(20'h00420 + a * 20'h40, rdata);
           apb.write(20'h00424 + a * 20'h40, {16'h0, rdata[15:0]}, 1'b0, error);
         end
         "RST": begin
-          need_fields($fscanf(fd, "%h", a), 1, "apb.txt RST");
+          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
           rst_n <= 1'b0;
           repeat (a) @(posedge clk);
           memory.clear();
@@ -635,50 +671,51 @@ module tb_top;
           read_id();
         end
         "READY": begin
-          need_fields($fscanf(fd, "%h", a), 1, "apb.txt READY");
+          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
           memory.ready_pct = a;
         end
         "STALL": begin
-          need_fields($fscanf(fd, "%h %h", a, d), 2, "apb.txt STALL");
+          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
           memory.stall_until[a] = memory.clock_count + d;
         end
         "BERR": begin
-          need_fields($fscanf(fd, "%h %h", a, d), 2, "apb.txt BERR");
+          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
           memory.error_next[a] = d;
         end
         "HOLD": begin
           // responses of an ID held until an op releases them
-          need_fields($fscanf(fd, "%h", a), 1, "apb.txt HOLD");
+          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
           memory.stall_until[a] = '1;
         end
         "WAIT": begin
-          need_fields($fscanf(fd, "%h", a), 1, "apb.txt WAIT");
+          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
           repeat (a) @(posedge clk);
         end
         "P": begin
-          need_fields($fscanf(fd, "%h %h %h", a, d, m), 3, "apb.txt P");
+          if (!line_fields(line, $sscanf(line, "%s %h %h %h", op, a, d, m), 4, "apb.txt")) continue;
           poll(a[19:0], d, m);
         end
         "IRQALLOW": begin
-          need_fields($fscanf(fd, "%h", a), 1, "apb.txt IRQALLOW");
+          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
           irq_allowed  = a[7:0];
           irq_reported = '0;
         end
         "IRQ": begin
-          need_fields($fscanf(fd, "%h %h", d, m), 2, "apb.txt IRQ");
+          if (!line_fields(line, $sscanf(line, "%s %h %h", op, d, m), 3, "apb.txt")) continue;
           checks++;
           if ((irq & m[7:0]) !== (d[7:0] & m[7:0]))
             fail($sformatf("irq %h, expected %h under %h", irq, d[7:0], m[7:0]));
         end
         "WI": begin
           int unsigned irq_before, irq_after;
-          need_fields($fscanf(fd, "%h %h %h %h", a, d, irq_before, irq_after), 4, "apb.txt WI");
+          parsed = $sscanf(line, "%s %h %h %h %h", op, a, d, irq_before, irq_after);
+          if (!line_fields(line, parsed, 5, "apb.txt")) continue;
           write_irq(a[19:0], d, irq_before[7:0], irq_after[7:0]);
         end
         "SWEEP": begin
           int unsigned n;
           int j;
-          need_fields($fscanf(fd, "%h %h %h %h %d", a, n, m, d, j), 5, "apb.txt SWEEP");
+          if (!line_fields(line, $sscanf(line, "%s %h %h %h %h %d", op, a, n, m, d, j), 6, "apb.txt")) continue;
           sweep(a, n, m[19:0], d, j);
         end
         "SWEEPCOVER": begin
@@ -686,7 +723,8 @@ module tb_top;
           int unsigned kind, value, init;
           int lo, hi;
           string name;
-          need_fields($fscanf(fd, "%h %h %h %d %d", kind, value, init, lo, hi), 5, "apb.txt SWEEPCOVER");
+          parsed = $sscanf(line, "%s %h %h %h %d %d", op, kind, value, init, lo, hi);
+          if (!line_fields(line, parsed, 6, "apb.txt")) continue;
           if (kind != 0) name = "VNO_IRQ_MASK";
           else name = "VNO_STATUS";
           for (int k = lo; k <= hi; k++) begin
@@ -698,7 +736,7 @@ module tb_top;
         end
         "IRQFIX": begin
           // from now on the lines under m must stay at d in every clock
-          void'($fscanf(fd, "%h %h", m, d));
+          if (!line_fields(line, $sscanf(line, "%s %h %h", op, m, d), 3, "apb.txt")) continue;
           irq_fix_mask = m[7:0];
           irq_fix_value = d[7:0];
           irq_fix_reported = 1'b0;
@@ -706,7 +744,8 @@ module tb_top;
         "SWEEPE": begin
           int unsigned kind, v, n, b, cmp;
           int j;
-          void'($fscanf(fd, "%h %h %h %h %h %h %h %d", kind, v, n, b, cmp, a, d, j));
+          parsed = $sscanf(line, "%s %h %h %h %h %h %h %h %d", op, kind, v, n, b, cmp, a, d, j);
+          if (!line_fields(line, parsed, 9, "apb.txt")) continue;
           sweep_event(kind, v, n, b, cmp[2:0], a[19:0], d, j);
         end
         "SWEEPECOVER": begin
@@ -714,7 +753,8 @@ module tb_top;
           int unsigned kind, b, is_mask, value, init;
           int lo, hi;
           string name;
-          void'($fscanf(fd, "%h %h %h %h %h %d %d", kind, b, is_mask, value, init, lo, hi));
+          parsed = $sscanf(line, "%s %h %h %h %h %h %d %d", op, kind, b, is_mask, value, init, lo, hi);
+          if (!line_fields(line, parsed, 8, "apb.txt")) continue;
           if (is_mask != 0) name = "VNO_IRQ_MASK";
           else name = "VNO_STATUS";
           for (int k = lo; k <= hi; k++) begin
@@ -728,6 +768,7 @@ module tb_top;
       endcase
     end
     $fclose(fd);
+    if (operations == 0) fail("apb.txt holds no operation");
   endtask
 
   // RINGS
@@ -757,8 +798,8 @@ module tb_top;
       if ($sscanf(line, "%s", word) != 1) continue;
       first  = 0;
       fields = $sscanf(line, "%h %h %h %h %h", v, base, log2n, stride, first);
-      if (fields < 4 || v >= NVNO) begin
-        fail($sformatf("ring.txt: unreadable line %s", line));
+      if (fields < 4 || fields != count_fields(line) || v >= NVNO) begin
+        fail($sformatf("ring.txt: unreadable line %s", chomp(line)));
         continue;
       end
       k = ring_count[v];
@@ -925,10 +966,7 @@ module tb_top;
       // one counter a line, read line by line so that a short line cannot borrow the fields of the next
       while ($fgets(line, fd)) begin
         if ($sscanf(line, "%s", word) != 1) continue;
-        if ($sscanf(line, "%h %h %h", v, k, value) != 3) begin
-          fail($sformatf("stats.txt: unreadable line %s", line));
-          continue;
-        end
+        if (!line_fields(line, $sscanf(line, "%h %h %h", v, k, value), 3, "stats.txt")) continue;
         lines++;
         apb.read(20'h00800 + v * 20'h40 + k * 4, rdata);
         checks++;
@@ -1026,24 +1064,39 @@ module tb_top;
 
   task automatic load_target();
     int fd;
+    int lines = 0;
+    string line;
     string kind;
     fd = $fopen({vectors, "/target.txt"}, "r");
     if (fd == 0) return;
-    if ($fscanf(fd, "%s", kind) == 1) begin
-      target_kind = kind;
-      need_fields($fscanf(fd, "%d %d %d", target_bursts, target_first, target_last), 3, {"target.txt ", kind});
-      if (kind == "throughput" || kind == "esno") need_fields($fscanf(fd, "%d", target_esno), 1, "target.txt Es/N0");
-      else if (kind != "isolation") fail({"target.txt: unknown target ", kind});
-      if (target_last <= target_first) fail("target.txt: measurement span is empty");
-      // the aggressor's admissions hang on decoder timing, so its records are matched, not counted
-      if (kind == "isolation") begin
-        if ($fscanf(fd, "%d %d %d %d %d %d %d", target_vno[0], target_vno[1], target_window, target_step,
-                    target_tolerance, target_cap, target_windows) != 7)
-          fail("target.txt: isolation needs seven fields");
-        unchecked[target_vno[0]] = 1;
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s", kind) != 1) continue;
+      lines++;
+      if (lines > 1) begin
+        fail($sformatf("target.txt: more than one line: %s", chomp(line)));
+        continue;
       end
+      if (kind == "throughput" || kind == "esno") begin
+        if (!line_fields(line, $sscanf(line, "%s %d %d %d %d", kind, target_bursts, target_first, target_last,
+                                       target_esno), 5, "target.txt"))
+          continue;
+      end else if (kind == "isolation") begin
+        int parsed;
+        parsed = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d", kind, target_bursts, target_first, target_last,
+                         target_vno[0], target_vno[1], target_window, target_step, target_tolerance, target_cap,
+                         target_windows);
+        if (!line_fields(line, parsed, 11, "target.txt")) continue;
+        // the aggressor's admissions hang on decoder timing, so its records are matched, not counted
+        unchecked[target_vno[0]] = 1;
+      end else begin
+        fail({"target.txt: unknown target ", kind});
+        continue;
+      end
+      target_kind = kind;
+      if (target_last <= target_first) fail("target.txt: measurement span is empty");
     end
     $fclose(fd);
+    if (lines == 0) fail("target.txt holds no target");
     for (int d = 0; d < 128; d++) desc_vno[d] = -1;
     for (int v = 0; v < NVNO; v++) in_system[v] = 0;
     measuring = target_kind != "";
@@ -1110,9 +1163,15 @@ module tb_top;
           start = c + 1;
         end
       end
-      if (tokens.size() < 3) continue;
+      if (tokens.size() == 0) continue;
       if (tokens[0] == "MASK") begin
+        if (tokens.size() != 9) begin
+          fail($sformatf("candidates.txt: MASK line with %0d of 8 words", tokens.size() - 1));
+          continue;
+        end
         for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
+      end else if (tokens.size() < 10) begin
+        fail($sformatf("candidates.txt: record line with %0d fields", tokens.size()));
       end else if (tokens[0].atohex() == v) begin
         logic [63:0] first_word;
         first_word = hex64(tokens[2]);

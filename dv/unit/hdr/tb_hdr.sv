@@ -140,6 +140,7 @@ module tb_hdr;
   logic [ADM_W-1:0] adm_expect[$];
   int errors = 0;
   int res_total, evt_total, adm_total;
+  int headers = 0;  // bursts of the stimulus
 
   function automatic string vector_path(string name);
     string dir;
@@ -211,6 +212,7 @@ module tb_hdr;
       end
       for (int n = 0; n < 9; n++) entry.f[n] = f[n];
       stim.push_back(entry);
+      if (entry.op == "B") headers++;
     end
     $fclose(fd);
 
@@ -273,8 +275,8 @@ module tb_hdr;
     res_total = res_expect.size();
     evt_total = evt_expect.size();
     adm_total = adm_expect.size();
-    $display("vectors: %0d stimulus, %0d results, %0d events, %0d admissions", stim.size(),
-             res_total, evt_total, adm_total);
+    $display("vectors: %0d stimulus, %0d headers, %0d results, %0d events, %0d admissions", stim.size(),
+             headers, res_total, evt_total, adm_total);
   endtask
 
   // ADMISSION RESPONDER
@@ -459,8 +461,23 @@ module tb_hdr;
                res_total, evt_seen, evt_total, adm_seen, adm_total);
       errors++;
     end
-    if (res_total == 0) begin
-      $display("ERROR empty vector set");
+    // A case that expects nothing on a port compares nothing there, so each port needs traffic.
+    if (headers == 0 || res_total == 0) begin
+      $display("ERROR empty vector set: %0d headers, %0d results", headers, res_total);
+      errors++;
+    end
+    if (evt_total == 0) begin
+      $display("ERROR no drop event expected, so the event port is not compared");
+      errors++;
+    end
+    if (headers != 0 && adm_total == 0) begin
+      $display("ERROR %0d headers and no admission expected, so the admission port is not compared", headers);
+      errors++;
+    end
+    // every decided header ends once, as a drop event or as an admission
+    if (evt_total + adm_total != res_total) begin
+      $display("ERROR %0d results expected against %0d events and %0d admissions", res_total, evt_total,
+               adm_total);
       errors++;
     end
     if (errors == 0)

@@ -218,7 +218,7 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`, `irq_drop_sweep`, `irq_bus_error_sweep`) find the clock in which RECORD, DROP or BUS_ERROR sets from the `irq` port, so they rest on the specified one-clock delay from status to line. DROP is swept on 'no detect' drops only, whose clock `irq_drop_sweep` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons; the DROP that the 'bus error' drop sets in `irq_bus_error_sweep` is masked and left out of its comparison. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 - Coverage: since `make coverage` checks the unit checkers' cover points as well as those of the top, the det checker's `c_fill_before_first` (a refill request for a word before the carrier's first sample) is a hole: no det unit seed reaches it, nor any of the 14 top-level scenarios whose coverage data was at hand (the other top-level runs were not measured with counters for this change). The det seed `before_first` reads before sample 0 only in its acquisition span and ends that window as an overrun in Collect, so the refill path is not reached. It is listed in `dv/cover_holes.txt`; a seed that refills before the first sample, or a cover on the path that seed does take, is still to be written. `c_full_queue` of the same checker watched only carrier 0's window queue, while the seed `full_queue` fills carrier 2's, and now watches every carrier.
-- Test weaknesses found by reading the testbenches and scripts and not fixed: `$fscanf` in Verilator reads across line ends, so a short line of `apb.txt` can take the first field of the next line; the hdr bench still passes a case with no events and no admissions; `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design; `dv/model/compare_buses.py` (run by `dv/top/run_buses.sh`, outside `make test`) reads a missing model stage file as empty; `make pnr_report` finds the modules of a run by a pattern over instantiations, so an instance that the pattern misses escapes its source comparison.
+- Test weaknesses found by reading the testbenches and scripts and not fixed: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design; `make pnr_report` finds the modules of a run by a pattern over instantiations, so an instance that the pattern misses escapes its source comparison.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
