@@ -290,3 +290,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - The record number and the ring room use the producer index of the next clock, which includes a good release in the same clock, so a new record's number is RING_PROD plus the records started and not released. The release checker clears an entry's written flag at every good release, so a release from an entry that was not written again fails.
      - ``unit out`` seeds ``calm_sea`` and ``stormy_night`` (two records answered back to back with a third queued, fail before the fix); top-level ``random_gale`` with its check; checker property ``a_good_written``
+   * - DR-56
+     - A window refill held by sample writes while its carrier is disabled. The buffer answered it as overwritten in every clock in which the carrier was low, but the request stays until a clock without a write, and after the enable that clock found the restarted written-word count, so the word looked not yet written and got neither a grant nor an overrun (``a_fill_settles``). A refill chosen in the single low clock of a one-clock disable was never answered, and the carrier's bursts stayed in Collect.
+     - minor
+     - A refill is answered only in a clock without a write, the clock in which it leaves. The buffer refuses it as overwritten when its carrier was disabled in any clock from its choice on: in that clock, in the clock before (the choice) or in a clock in which it was held, which a flag kept with the held request records.
+     - det unit seeds ``refill_across_disable`` (3 clocks low) and ``refill_across_pulse`` (1 clock low), both failing before the fix; checker property ``a_fill_settles``

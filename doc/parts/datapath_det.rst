@@ -304,6 +304,7 @@ Disable and enable
 
 In every clock in which ``cfg_car_en[c]`` is low, det ignores the samples of the carrier and returns its buffer state to the values after reset: ``nw`` is 0, the region offset is at ``cfg_car_rbase[c]`` and the region counts as not yet filled.
 Its marker entries are missed and ``E(c)`` is unset, as given above.
+A window refill of the carrier that is chosen or waiting in such a clock is answered as overwritten in the first clock without a buffer write, even when the carrier is enabled again by then, and the burst ends as the disable decides, so no ``OVERRUN`` is counted for it.
 The first sample after the enable, with ``mf_count`` = 1, starts the new epoch.
 
 Windows still queued at the enable leave as ``CAR_DISABLED``, because their marker entries were missed.

@@ -136,6 +136,8 @@ module dbd_det_buf (
   reg     [DET_RSIZE_W-1:0] fill_last;
   reg     [ DET_RAM_AW-1:0] fill_base;
   reg                       fill_en;
+  reg                       fill_was_en;
+  reg     [   DBD_NCAR-1:0] en_last;  // cfg_car_en a clock before
   reg     [ DET_WIDX_W-1:0] acq_nw;
   reg     [DET_RSIZE_W-1:0] acq_size;
   reg                       acq_filled;
@@ -150,6 +152,7 @@ module dbd_det_buf (
     fill_last   = {DET_RSIZE_W{1'b0}};
     fill_base   = {DET_RAM_AW{1'b0}};
     fill_en     = 1'b0;
+    fill_was_en = 1'b0;
     acq_nw      = {DET_WIDX_W{1'b0}};
     acq_size    = {DET_RSIZE_W{1'b0}};
     acq_filled  = 1'b0;
@@ -161,6 +164,7 @@ module dbd_det_buf (
                 | (cfg_car_rsize[cs*DET_RSIZE_W+:DET_RSIZE_W] & {DET_RSIZE_W{fill_hot[DBD_NCAR+cs]}});
       fill_filled = fill_filled | (filled[cs] & fill_hot[DBD_NCAR+cs]);
       fill_en = fill_en | (cfg_car_en[cs] & fill_hot[DBD_NCAR+cs]);
+      fill_was_en = fill_was_en | (en_last[cs] & fill_hot[DBD_NCAR+cs]);
       fill_last = fill_last | (last_ofs[cs] & {DET_RSIZE_W{fill_hot[2*DBD_NCAR+cs]}});
       fill_base = fill_base
                 | (cfg_car_rbase[cs*DET_RAM_AW+:DET_RAM_AW] & {DET_RAM_AW{fill_hot[3*DBD_NCAR+cs]}});
@@ -174,12 +178,28 @@ module dbd_det_buf (
     end
   end
 
+  // REFILL OF A DISABLED CARRIER
+  // A refill whose carrier was disabled in any clock since its choice is refused as overwritten,
+  // because the disable restarts nw and the word would look not yet written. The choice is made a
+  // clock before the buffer sees the request, and a request held by writes keeps a disable until it
+  // leaves.
+  reg  fill_cut;
+  wire fill_lost = fill_cut || !fill_en || !fill_was_en;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_last  <= {DBD_NCAR{1'b0}};
+      fill_cut <= 1'b0;
+    end else begin
+      en_last  <= cfg_car_en;
+      fill_cut <= fill_req && wr_pending && fill_lost;
+    end
+  end
+
   wire [DET_WIDX_W-1:0] fill_dist = fill_nw - fill_word;
   wire fill_new = fill_dist[DET_WIDX_W-1] || fill_dist == {DET_WIDX_W{1'b0}};
   wire fill_before = !fill_filled && fill_word[DET_WIDX_W-1];
-  // A refill whose carrier is disabled is refused as overwritten. The disable restarts nw, so the
-  // word chosen before it would otherwise count as not yet written and the request would go unanswered.
-  wire fill_old = fill_before || !fill_en
+  wire fill_old = fill_before || fill_lost
                || (!fill_new && (fill_dist > {{(DET_WIDX_W - DET_RSIZE_W) {1'b0}}, fill_size}));
   wire fill_ok = fill_req && !fill_new && !fill_old;
 
@@ -191,9 +211,10 @@ module dbd_det_buf (
   wire acq_ok = acq_req && !acq_new && !acq_old;
 
   // The engine reads only in a clock with neither a write nor a refill request, so the port
-  // owner follows from registers alone.
+  // owner follows from registers alone. A refill is answered only in a clock without a write,
+  // which is the clock in which it leaves, so every request is answered exactly once.
   assign fill_gnt = fill_ok && !wr_pending;
-  assign fill_ovr = fill_req && fill_old;
+  assign fill_ovr = fill_req && fill_old && !wr_pending;
   assign acq_gnt  = acq_ok && !wr_pending && !fill_req;
   assign acq_ovr  = acq_req && acq_old;
 

@@ -239,16 +239,17 @@ def directed(seed_name, rng):
                        Plan(3, 4, 1, at + 2 * (lane.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 150.6, 0,
                             MC_QPSK)]
         return [lane], int(lane.bursts[-1].at) + 2000
-    if seed_name == 'refill_across_disable':
-        # Each epoch but the last is disabled for 3 clocks, 0 to 2 clocks after a header word is written,
-        # while the other six carriers write a word in each of the 6 clocks after that word, so the refill of
-        # the word is held by writes through the disable and the enable. The last epoch's burst must then run
-        # to END DONE on the same carrier.
+    if seed_name in ('refill_across_disable', 'refill_across_pulse'):
+        # Each epoch but the last is disabled for 3 clocks (1 clock for the pulse), 0 to 2 clocks after a
+        # header word is written, while the other six carriers write a word in each of the 6 clocks after that
+        # word, so the refill of the word is held by writes through the disable and the enable. The last
+        # epoch's burst must then run to END DONE on the same carrier.
+        low = 1 if seed_name == 'refill_across_pulse' else 3
         helpers = [Lane(car, 16, 32, 2, 0, 600 + 64 * index, 64, 0x98, 3000, phase=(10 + index, 16))
                    for index, car in enumerate((0, 1, 2, 3, 5, 6))]
         epochs = []
         for sfn, wait in ((1, 0), (2, 1), (3, 2)):
-            lane = Lane(4, 64, 32, 2, 2, 300, 256, 0x98, 6000, markers={sfn: 40}, count=203, cut=(203, wait, 3),
+            lane = Lane(4, 64, 32, 2, 2, 300, 256, 0x98, 6000, markers={sfn: 40}, count=203, cut=(203, wait, low),
                         phase=(57, 64))
             lane.bursts = [Plan(4, 1 + sfn, sfn, 80.3, 0, MC_QPSK, sfn=sfn)]
             epochs.append(lane)
@@ -741,7 +742,7 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
                 == [(0, det.EVT_WINDOW), (1, det.EVT_DETECT), (1, det.EVT_OVERRUN)], 'first burst dropped in Collect')
         require(not any(c[1] == first.vno for c in contexts), 'no burst context for the first burst')
         require(outcomes[id(second)][:2] == (det.EVT_DETECT, det.END_DONE), 'second burst done')
-    elif seed_name == 'refill_across_disable':
+    elif seed_name in ('refill_across_disable', 'refill_across_pulse'):
         cut = [lane for lane in lanes if lane.cut]
         last = lanes[len(cut)]
         writes = set()
@@ -755,7 +756,8 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
             word = stores[key].word_written(sample)
             require(sample % 4 == 3 and header < sample < header + 2 * HDR_SYMBOLS,
                     'epoch of burst %d ends at a word of its header' % burst.slot)
-            require(disabled_at[key] == word + wait and enabled_at[key + 1] == disabled_at[key] + low and low >= 3,
+            require(disabled_at[key] == word + wait and enabled_at[key + 1] == disabled_at[key] + low
+                    and low == (1 if seed_name == 'refill_across_pulse' else 3),
                     'carrier low for %d clocks from %d clocks after the word' % (low, wait))
             require(all(clock in writes for clock in range(word, enabled_at[key + 1] + 2)),
                     'a write in every clock from the word to the clock after the enable')

@@ -207,7 +207,6 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own. Both ran with the gate-level scripts of the commit before the audit merge, which did not yet compare the netlist's source digest, on the netlists of this revision's `make synth`. That run wrote no digest for the block, so the current scripts refuse its block netlist until `make synth` runs again.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
-- det: a buffer refill held back by sample writes while its carrier is disabled, and still held when the carrier is enabled again, is not settled in the first clock without a write, so `a_fill_settles` fires. The det seed `refill_across_disable` drives this and is marked known in `dv/tests.txt`. Its carrier is disabled for 3 clocks in the Collect phase of a burst, 0, 1 or 2 clocks after a header word is written, while the six other carriers write a word in every clock from that word to the clock after the enable. The assertion fires for the disables 1 and 2 clocks after the word, where the refill of that word is answered as overwritten in the clocks in which the carrier is low, and is then neither granted nor overrun in the first clock without a write. The request drops in the next clock, so the carrier does not hang. Run past the assertion (`+verilator+error+limit+100`), every output matches the model: each cut burst gives DETECT and CAR_DISABLED once, no OVERRUN is counted, and the burst after the last enable ends with END DONE. An enable pulse of exactly one clock low would still leave a refill unanswered, which the register file cannot produce, because two APB writes are at least 3 clocks apart.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run.
 - The `lre_buf` layout run (32 of 96 entries) is not a legal design. Its buffer RAMs are 32-entry flop arrays in `dbd_ram_1r1w` addressed with 7 bits (the fill count, the replay index and both engine addresses), so preamble symbols 32 to 95 are written and read past the array. Only 128 entries would fill the address, more than the 96 of full size (96,454 cells), so a legal reduced run needs an RTL change that narrows or guards the buffer address.
 - The `out` layout run (2 VNOs, 2 carriers) is not a legal design. The register reads of `dbd_out_regs` select carrier and VNO fields with the 3-bit field of the APB address (`cfg_car_nco[car_index*32+:32]` and 20 more part-selects), past vectors of 2 entries. The builder's round robin (`pick_next <= pick_vno + 1'b1`) reaches VNO numbers 2 and 3, whose part-selects of `ring_log2`, `ring_prod_next`, `slot_valid`, `ring_stride` and `ring_base` lie past their vectors and whose queue pop matches no queue, and the release round robin of `dbd_out_track` (`rel_next <= rel_vno + 1'b1`) also reaches 2 and 3, so its slot update matches no VNO. Every count under 8 keeps these and out is 124,057 cells at full size, so a legal reduced run needs an RTL change that narrows these numbers.
