@@ -4,12 +4,17 @@
 localparam LRE_NBUF       = 2;
 localparam LRE_BUF_AW     = 7;     // 96 entries
 // A layout run may set fewer buffer entries from syn/config.mk. The address width stays at
-// full size, so the decode and the ports do not change.
+// full size, so the decode and the ports do not change, and the buffers take the low
+// LRE_BUF_IW address bits. A reduced depth that is not a power of two also wraps an address
+// past the depth back by the depth.
 `ifdef DBD_LAYOUT_LRE_BUF_DEPTH
 localparam LRE_BUF_DEPTH  = `DBD_LAYOUT_LRE_BUF_DEPTH;
 `else
 localparam LRE_BUF_DEPTH  = 96;
 `endif
+localparam LRE_BUF_IW     = (LRE_BUF_DEPTH > 1) ? $clog2(LRE_BUF_DEPTH) : 1;
+localparam LRE_BUF_WRAP   = (LRE_BUF_DEPTH < 96) && (LRE_BUF_DEPTH < (1 << LRE_BUF_IW));
+localparam [LRE_BUF_IW:0] LRE_BUF_COUNT = LRE_BUF_DEPTH;
 localparam LRE_BUF_W      = 34;    // {tag, q, i}
 localparam LRE_EXP_W      = 4;     // block exponent e
 localparam LRE_MAG_W      = 16;    // largest |i| or |q|, up to 32768

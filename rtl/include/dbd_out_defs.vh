@@ -2,9 +2,15 @@
 
 // ARRAY INDEX WIDTHS
 // These equal the field widths at full size. At a reduced layout size the per-VNO and
-// per-carrier arrays are indexed by the low bits of the field.
+// per-carrier arrays are indexed by the low bits of the field, a number from outside past the
+// count takes entry 0 and reads as zero, and the VNO round robins wrap at the count.
 localparam OUT_VNO_IW         = (DBD_NVNO > 1) ? $clog2(DBD_NVNO) : 1;
 localparam OUT_CAR_IW         = (DBD_NCAR > 1) ? $clog2(DBD_NCAR) : 1;
+localparam OUT_VNO_FEW        = (DBD_NVNO < (1 << DBD_VNO_W));  // reduced size only
+localparam OUT_CAR_FEW        = (DBD_NCAR < (1 << DBD_CAR_W));
+localparam [DBD_VNO_W:0] OUT_VNO_COUNT = DBD_NVNO;
+localparam [DBD_CAR_W:0] OUT_CAR_COUNT = DBD_NCAR;
+localparam [DBD_VNO_W-1:0] OUT_VNO_LAST = OUT_VNO_COUNT[DBD_VNO_W-1:0] - 1'b1;
 
 // APB REGIONS AND REGION 0 OFFSETS
 localparam OUT_REGION_W       = 4;

@@ -9,11 +9,19 @@ localparam SCH_NDESC      = `DBD_LAYOUT_NDESC;
 localparam SCH_NDESC      = DBD_NDESC;
 `endif
 
+// DESCRIPTOR ENTRIES
+// The per-descriptor arrays and RAMs take the low SCH_DESC_IW bits of a descriptor number,
+// every bit at full size. With a count that is not a power of two, a number past the count
+// takes entry 0.
+localparam SCH_DESC_IW    = (SCH_NDESC > 1) ? $clog2(SCH_NDESC) : 1;
+localparam SCH_DESC_GUARD = (SCH_NDESC < (1 << SCH_DESC_IW));
+localparam [DBD_DESC_W:0] SCH_DESC_COUNT = SCH_NDESC;
+
 // PAGES AND PAGE TABLE
 localparam SCH_LONG_PAGES = 4;     // pages of an N = 6144 codeword
 localparam SCH_PIDX_W     = 2;     // position in a page list
 localparam SCH_PWORD_W    = 5;     // word inside a page
-localparam SCH_PT_AW      = DBD_DESC_W + SCH_PIDX_W;
+localparam SCH_PT_AW      = SCH_DESC_IW + SCH_PIDX_W;
 localparam SCH_PT_DEPTH   = SCH_NDESC * SCH_LONG_PAGES;
 localparam SCH_USED_W     = DBD_PAGE_W;
 

@@ -222,6 +222,29 @@ module dbd_lre_buf (
 
   assign fwd_pop = !replay_active && (fwd_level != 0);
 
+  // BUFFER ENTRIES
+  function automatic [LRE_BUF_IW-1:0] buf_entry;
+    input [LRE_BUF_IW-1:0] low;
+    begin
+      buf_entry = low;
+      if (LRE_BUF_WRAP && ({1'b0, low} >= LRE_BUF_COUNT))
+        buf_entry = low - LRE_BUF_COUNT[LRE_BUF_IW-1:0];
+    end
+  endfunction
+
+  wire [LRE_BUF_IW-1:0] fill_entry = buf_entry(fill_count[LRE_BUF_IW-1:0]);
+  wire [LRE_BUF_IW-1:0] replay_entry = buf_entry(replay_index[LRE_BUF_IW-1:0]);
+  wire [LRE_BUF_IW-1:0] engine_entry_a = buf_entry(engine_addr_a[LRE_BUF_IW-1:0]);
+  wire [LRE_BUF_IW-1:0] engine_entry_b = buf_entry(engine_addr_b[LRE_BUF_IW-1:0]);
+
+  // reduced depth only
+  generate
+    if (LRE_BUF_IW < LRE_BUF_AW) begin : g_narrow_addr
+      wire unused_addr_a = ^engine_addr_a[LRE_BUF_AW-1:LRE_BUF_IW];
+      wire unused_addr_b = ^engine_addr_b[LRE_BUF_AW-1:LRE_BUF_IW];
+    end
+  endgenerate
+
   // BUFFER RAMS
   genvar g;
   generate
@@ -233,28 +256,28 @@ module dbd_lre_buf (
       dbd_ram_1r1w #(
           .DEPTH(LRE_BUF_DEPTH),
           .WIDTH(LRE_BUF_W),
-          .AW   (LRE_BUF_AW)
+          .AW   (LRE_BUF_IW)
       ) u_copy_a (
           .clk      (clk),
           .ram_re   ((engine_owns && engine_re_a) || (replay_owns && replay_re)),
-          .ram_raddr(engine_owns ? engine_addr_a : replay_index),
+          .ram_raddr(engine_owns ? engine_entry_a : replay_entry),
           .ram_rdata(buf_rdata_a[g]),
           .ram_we   (fill_we),
-          .ram_waddr(fill_count),
+          .ram_waddr(fill_entry),
           .ram_wdata(fill_word)
       );
 
       dbd_ram_1r1w #(
           .DEPTH(LRE_BUF_DEPTH),
           .WIDTH(LRE_BUF_W),
-          .AW   (LRE_BUF_AW)
+          .AW   (LRE_BUF_IW)
       ) u_copy_b (
           .clk      (clk),
           .ram_re   (engine_owns && engine_re_b),
-          .ram_raddr(engine_addr_b),
+          .ram_raddr(engine_entry_b),
           .ram_rdata(buf_rdata_b[g]),
           .ram_we   (fill_we),
-          .ram_waddr(fill_count),
+          .ram_waddr(fill_entry),
           .ram_wdata(fill_word)
       );
     end

@@ -194,9 +194,13 @@ module dbd_out_rec (
     end
   endgenerate
 
+  // A record of a VNO past a reduced count joins no queue.
+  wire rec_exists = !OUT_VNO_FEW || ({1'b0, sch_rec_vno} < OUT_VNO_COUNT);
+  wire [OUT_VNO_IW-1:0] rec_entry = rec_exists ? sch_rec_vno[OUT_VNO_IW-1:0] : {OUT_VNO_IW{1'b0}};
+
   always @(posedge clk) begin
-    if (accept_valid && queue_nonempty[sch_rec_vno[OUT_VNO_IW-1:0]])
-      next_desc[q_tail[sch_rec_vno[OUT_VNO_IW-1:0]]] <= sch_rec_desc;
+    if (accept_valid && rec_exists && queue_nonempty[rec_entry])
+      next_desc[q_tail[rec_entry]] <= sch_rec_desc;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -245,6 +249,9 @@ module dbd_out_rec (
     pick_vno = {DBD_VNO_W{1'b0}};
     for (i = DBD_NVNO - 1; i >= 0; i = i - 1) begin
       rr_index = pick_next + i[DBD_VNO_W-1:0];
+      if (OUT_VNO_FEW && (({1'b0, pick_next} + i[DBD_VNO_W:0]) >= OUT_VNO_COUNT)) begin
+        rr_index = rr_index - OUT_VNO_COUNT[DBD_VNO_W-1:0];
+      end
       if (cand[rr_index[OUT_VNO_IW-1:0]]) begin
         pick_any = 1'b1;
         pick_vno = rr_index;
@@ -321,8 +328,11 @@ module dbd_out_rec (
 
   assign builder_idle = (bld_state == OUT_BLD_IDLE);
 
+  wire [DBD_VNO_W-1:0] pick_after = (OUT_VNO_FEW && (pick_vno == OUT_VNO_LAST)) ?
+                                    {DBD_VNO_W{1'b0}} : pick_vno + 1'b1;
+
   wire [DBD_VNO_W-1:0] meta_vno = bld_meta[OUT_RM_VNO_LSB+:DBD_VNO_W];
-  wire [31:0] bld_index = {{(32 - DBD_VNO_W) {1'b0}}, bld_vno};
+  wire [31:0] bld_index = {{(32 - OUT_VNO_IW) {1'b0}}, bld_vno[OUT_VNO_IW-1:0]};
   wire [31:0] sub_index = {{(32 - OUT_SUB_W) {1'b0}}, bld_sub};
 
   // field strides of the per-VNO vectors, unsigned for the index products
@@ -473,7 +483,7 @@ module dbd_out_rec (
       case (bld_state)
         OUT_BLD_IDLE: begin
           if (pick_take) begin
-            pick_next <= pick_vno + 1'b1;
+            pick_next <= pick_after;
             bld_state <= pick_start ? OUT_BLD_START1 : OUT_BLD_SETUP;
           end
         end

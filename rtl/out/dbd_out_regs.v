@@ -124,8 +124,12 @@ module dbd_out_regs (
   wire [DBD_CAR_W-1:0] car_sel = reg_addr[7:5];
   wire [2:0] car_word = reg_addr[4:2];
   wire [DBD_VNO_W-1:0] vno_sel = reg_addr[8:6];
-  wire signed [31:0] car_index = $signed({{(32 - DBD_CAR_W) {1'b0}}, car_sel});
-  wire signed [31:0] vno_index = $signed({{(32 - DBD_VNO_W) {1'b0}}, vno_sel});
+  wire car_exists = !OUT_CAR_FEW || ({1'b0, car_sel} < OUT_CAR_COUNT);
+  wire vno_exists = !OUT_VNO_FEW || ({1'b0, vno_sel} < OUT_VNO_COUNT);
+  wire [OUT_CAR_IW-1:0] car_entry = car_exists ? car_sel[OUT_CAR_IW-1:0] : {OUT_CAR_IW{1'b0}};
+  wire [OUT_VNO_IW-1:0] vno_entry = vno_exists ? vno_sel[OUT_VNO_IW-1:0] : {OUT_VNO_IW{1'b0}};
+  wire signed [31:0] car_index = $signed({{(32 - OUT_CAR_IW) {1'b0}}, car_entry});
+  wire signed [31:0] vno_index = $signed({{(32 - OUT_VNO_IW) {1'b0}}, vno_entry});
   wire [3:0] vno_word = reg_addr[5:2];
 
   wire [1:0] unused_byte_addr = reg_addr[1:0];
@@ -182,7 +186,7 @@ module dbd_out_regs (
             cfg_car_uwsel[car_index*DBD_UWSEL_W+:DBD_UWSEL_W],
             cfg_car_rolloff[car_index*2+:2],
             cfg_car_decim[car_index*3+:3],
-            cfg_car_en[car_sel[OUT_CAR_IW-1:0]]
+            cfg_car_en[car_entry]
           };
         end
         OUT_CAR_NCO:    reg_rdata = cfg_car_nco[car_index*32+:32];
@@ -193,7 +197,7 @@ module dbd_out_regs (
           reg_rdata = {4'd0, cfg_car_rsize[car_index*12+:12], 5'd0, cfg_car_rbase[car_index*11+:11]};
         end
         OUT_CAR_OVF_COUNT: begin
-          reg_rdata = {16'd0, ovf_count[car_sel[OUT_CAR_IW-1:0]]};
+          reg_rdata = {16'd0, ovf_count[car_entry]};
           reg_err   = reg_write;
         end
         OUT_CAR_FDELAY: begin
@@ -201,25 +205,22 @@ module dbd_out_regs (
         end
         default: reg_err = 1'b1;
       endcase
+      if (!car_exists) reg_rdata = 32'd0;
     end else if (in_vno) begin
       reg_err = 1'b0;
       case (vno_word)
-        OUT_VNO_CTRL: reg_rdata = {31'd0, cfg_vno_en[vno_sel[OUT_VNO_IW-1:0]]};
+        OUT_VNO_CTRL: reg_rdata = {31'd0, cfg_vno_en[vno_entry]};
         OUT_VNO_STATUS: begin
           reg_rdata = {
-            22'd0,
-            vno_drained[vno_sel[OUT_VNO_IW-1:0]],
-            ring_halted[vno_sel[OUT_VNO_IW-1:0]],
-            5'd0,
-            vno_status[vno_sel[OUT_VNO_IW-1:0]]
+            22'd0, vno_drained[vno_entry], ring_halted[vno_entry], 5'd0, vno_status[vno_entry]
           };
         end
-        OUT_VNO_IRQ_MASK: reg_rdata = {29'd0, irq_mask[vno_sel[OUT_VNO_IW-1:0]]};
+        OUT_VNO_IRQ_MASK: reg_rdata = {29'd0, irq_mask[vno_entry]};
         OUT_VNO_QUOTA: reg_rdata = {25'd0, cfg_vno_quota[vno_index*DBD_QUOTA_W+:DBD_QUOTA_W]};
         OUT_VNO_QUANTUM: begin
           reg_rdata = {12'd0, cfg_vno_quantum[vno_index*DBD_QUANTUM_W+:DBD_QUANTUM_W]};
         end
-        OUT_VNO_ICAP: reg_rdata = {26'd0, icap_reg[vno_sel[OUT_VNO_IW-1:0]]};
+        OUT_VNO_ICAP: reg_rdata = {26'd0, icap_reg[vno_entry]};
         OUT_RING_BASE: reg_rdata = {ring_base[vno_index*(DBD_AXI_AW-6)+:(DBD_AXI_AW-6)], 6'd0};
         OUT_RING_CFG: begin
           reg_rdata = {
@@ -240,8 +241,9 @@ module dbd_out_regs (
         end
         default: reg_err = 1'b1;
       endcase
+      if (!vno_exists) reg_rdata = 32'd0;
     end else if (in_stat) begin
-      reg_rdata = stat_rd_data;
+      reg_rdata = vno_exists ? stat_rd_data : 32'd0;
       reg_err   = reg_write;
     end
   end

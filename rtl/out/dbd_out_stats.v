@@ -73,12 +73,17 @@ module dbd_out_stats (
 
   reg [OUT_CNT_W-1:0] counter[0:DBD_NVNO*OUT_NCNT-1];
 
-  assign stat_rd_data = counter[{stat_rd_vno[OUT_VNO_IW-1:0], stat_rd_index}];
+  wire stat_rd_exists = !OUT_VNO_FEW || ({1'b0, stat_rd_vno} < OUT_VNO_COUNT);
+  wire [OUT_VNO_IW-1:0] stat_rd_entry = stat_rd_exists ? stat_rd_vno[OUT_VNO_IW-1:0] :
+                                        {OUT_VNO_IW{1'b0}};
 
-  // reduced layout size only
+  // A single VNO leaves no VNO bits in the counter number.
   generate
-    if (OUT_VNO_IW < DBD_VNO_W) begin : g_narrow_vno
-      wire unused_vno = ^stat_rd_vno[DBD_VNO_W-1:OUT_VNO_IW];
+    if (DBD_NVNO > 1) begin : g_read_vno
+      assign stat_rd_data = counter[{stat_rd_entry, stat_rd_index}];
+    end else begin : g_read_one
+      assign stat_rd_data = counter[stat_rd_index];
+      wire unused_entry = stat_rd_entry[0];
     end
   endgenerate
 

@@ -74,10 +74,10 @@ module dbd_out_track (
   integer i;
 
   // SLOTS, 0 OLDER
-  reg [OUT_SLOTS-1:0] s_valid [0:DBD_NVNO-1];
-  reg [OUT_SLOTS-1:0] s_bad   [0:DBD_NVNO-1];
-  reg [OUT_SLOTS-1:0] s_all   [0:DBD_NVNO-1];  // every burst built
-  reg [OUT_SLOTS-1:0] s_crc   [0:DBD_NVNO-1];
+  reg [OUT_SLOTS-1:0] s_valid[0:DBD_NVNO-1];
+  reg [OUT_SLOTS-1:0] s_bad[0:DBD_NVNO-1];
+  reg [OUT_SLOTS-1:0] s_all[0:DBD_NVNO-1];  // every burst built
+  reg [OUT_SLOTS-1:0] s_crc[0:DBD_NVNO-1];
   reg [DBD_DESC_W-1:0] s0_desc[0:DBD_NVNO-1];
   reg [DBD_DESC_W-1:0] s1_desc[0:DBD_NVNO-1];
   reg [OUT_NBURST_W-1:0] s0_wait[0:DBD_NVNO-1];  // bursts awaiting a response
@@ -107,6 +107,9 @@ module dbd_out_track (
     rel_vno = {DBD_VNO_W{1'b0}};
     for (i = DBD_NVNO - 1; i >= 0; i = i - 1) begin
       rr_index = rel_next + i[DBD_VNO_W-1:0];
+      if (OUT_VNO_FEW && (({1'b0, rel_next} + i[DBD_VNO_W:0]) >= OUT_VNO_COUNT)) begin
+        rr_index = rr_index - OUT_VNO_COUNT[DBD_VNO_W-1:0];
+      end
       if (rel_cand[rr_index[OUT_VNO_IW-1:0]]) begin
         rel_any = 1'b1;
         rel_vno = rr_index;
@@ -115,6 +118,9 @@ module dbd_out_track (
   end
 
   assign drop_ready = !rel_any;
+
+  wire [DBD_VNO_W-1:0] rel_after = (OUT_VNO_FEW && (rel_vno == OUT_VNO_LAST)) ?
+                                   {DBD_VNO_W{1'b0}} : rel_vno + 1'b1;
 
   // NEXT SLOT STATE
   reg [OUT_SLOTS-1:0] n_valid[0:DBD_NVNO-1];
@@ -247,7 +253,7 @@ module dbd_out_track (
       out_rel_valid <= rel_any || drop_valid;
       rel_evt_valid <= rel_any || drop_valid;
       if (rel_any) begin
-        rel_next       <= rel_vno + 1'b1;
+        rel_next       <= rel_after;
         out_rel_desc   <= s0_desc[rel_vno[OUT_VNO_IW-1:0]];
         out_rel_err    <= s_bad[rel_vno[OUT_VNO_IW-1:0]][0];
         rel_evt_vno    <= rel_vno;

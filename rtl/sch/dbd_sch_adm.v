@@ -119,7 +119,21 @@ module dbd_sch_adm (
   reg     [   SCH_NDESC-1:0] pend;
   reg     [SCH_REASON_W-1:0] pend_reason                                [0:SCH_NDESC-1];
 
-  assign dmp_end_vno = desc_vno[dmp_end_desc];
+  // DESCRIPTOR ENTRY
+  function automatic [SCH_DESC_IW-1:0] desc_entry;
+    input [DBD_DESC_W-1:0] desc;
+    begin
+      desc_entry = desc[SCH_DESC_IW-1:0];
+      if (SCH_DESC_GUARD && ({1'b0, desc} >= SCH_DESC_COUNT)) desc_entry = {SCH_DESC_IW{1'b0}};
+    end
+  endfunction
+
+  wire [SCH_DESC_IW-1:0] end_entry = desc_entry(dmp_end_desc);
+  wire [SCH_DESC_IW-1:0] done_entry = desc_entry(done_flush_desc);
+  wire [SCH_DESC_IW-1:0] queue_entry = desc_entry(queue_flush_desc);
+  wire [SCH_DESC_IW-1:0] rel_entry = desc_entry(out_rel_desc);
+
+  assign dmp_end_vno = desc_vno[end_entry];
 
   genvar gv;
   generate
@@ -186,6 +200,8 @@ module dbd_sch_adm (
 
   assign {desc_any_next, desc_pick_next} = lowest_set(desc_free_bits);
 
+  wire [SCH_DESC_IW-1:0] pick_entry = desc_entry(desc_pick);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_pick <= {DBD_PAGE_W{1'b0}};
@@ -215,6 +231,8 @@ module dbd_sch_adm (
   wire req_fits = (req_after <= {1'b0, req_quota}) && ({1'b0, free_count} >= req_need);
   wire req_grant = cfg_vno_en[req_vno] && req_fits && !req_cut;
 
+  wire [SCH_DESC_IW-1:0] req_entry = desc_entry(req_desc);
+
   wire adm_take = hdr_adm_valid && sch_adm_ready;
   wire adm_decide = (adm_state == SCH_ADM_CHECK) && desc_any;
   wire adm_granted = adm_decide && req_grant;
@@ -232,7 +250,7 @@ module dbd_sch_adm (
   // The page list entry is written in the clock the page is taken, so a dmp write granted in
   // the clock of the answer already finds it.
   assign pt_wr_en   = alloc_take;
-  assign pt_wr_addr = {req_desc, alloc_index};
+  assign pt_wr_addr = {req_entry, alloc_index};
   assign pt_wr_page = page_pick;
 
   always @(posedge clk or negedge rst_n) begin
@@ -345,13 +363,16 @@ module dbd_sch_adm (
     end
   end
 
+  wire [SCH_DESC_IW-1:0] pend_entry = desc_entry(pend_pick);
+  wire [SCH_DESC_IW-1:0] free_entry = desc_entry(free_desc);
+
   wire free_start = (free_state == SCH_FREE_IDLE) && pend_any;
-  wire [SCH_REASON_W-1:0] start_reason = pend_reason[pend_pick];
+  wire [SCH_REASON_W-1:0] start_reason = pend_reason[pend_entry];
   wire [SCH_PIDX_W:0] start_pages = (start_reason == SCH_REASON_QUOTA) ? 0 :
-                                    desc_long[pend_pick] ? SCH_LONG_PAGES[SCH_PIDX_W:0] : 1;
+                                    desc_long[pend_entry] ? SCH_LONG_PAGES[SCH_PIDX_W:0] : 1;
 
   assign free_pt_req  = (free_state == SCH_FREE_PAGES) && (free_issued != free_pages);
-  assign free_pt_addr = {free_desc, free_issued[SCH_PIDX_W-1:0]};
+  assign free_pt_addr = {free_entry, free_issued[SCH_PIDX_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,12 +415,12 @@ module dbd_sch_adm (
   always @(posedge clk) begin
     if (free_start) begin
       free_desc   <= pend_pick;
-      free_vno    <= desc_vno[pend_pick];
+      free_vno    <= desc_vno[pend_entry];
       free_reason <= start_reason;
     end
     if (free_state == SCH_FREE_END) begin
       sch_evt_vno     <= free_vno;
-      sch_code_rel_id <= desc_code[free_desc];
+      sch_code_rel_id <= desc_code[free_entry];
       case (free_reason)
         SCH_REASON_QUOTA:   sch_evt_code <= DBD_EVT_QUOTA;
         SCH_REASON_OVERRUN: sch_evt_code <= DBD_EVT_OVERRUN;
@@ -413,13 +434,13 @@ module dbd_sch_adm (
   wire end_flush = dmp_end_valid && (dmp_end_code == DBD_END_DONE) && !cfg_vno_en[dmp_end_vno];
 
   wire [SCH_NDESC-1:0] desc_one = {{(SCH_NDESC - 1) {1'b0}}, 1'b1};
-  wire [SCH_NDESC-1:0] pend_clear = free_start ? (desc_one << pend_pick) : {SCH_NDESC{1'b0}};
+  wire [SCH_NDESC-1:0] pend_clear = free_start ? (desc_one << pend_entry) : {SCH_NDESC{1'b0}};
   wire [SCH_NDESC-1:0] pend_set =
-      (adm_denied ? (desc_one << desc_pick) : {SCH_NDESC{1'b0}}) |
-      ((end_abort || end_flush) ? (desc_one << dmp_end_desc) : {SCH_NDESC{1'b0}}) |
-      (done_flush_valid ? (desc_one << done_flush_desc) : {SCH_NDESC{1'b0}}) |
-      (queue_flush_valid ? (desc_one << queue_flush_desc) : {SCH_NDESC{1'b0}}) |
-      (out_rel_valid ? (desc_one << out_rel_desc) : {SCH_NDESC{1'b0}});
+      (adm_denied ? (desc_one << pick_entry) : {SCH_NDESC{1'b0}}) |
+      ((end_abort || end_flush) ? (desc_one << end_entry) : {SCH_NDESC{1'b0}}) |
+      (done_flush_valid ? (desc_one << done_entry) : {SCH_NDESC{1'b0}}) |
+      (queue_flush_valid ? (desc_one << queue_entry) : {SCH_NDESC{1'b0}}) |
+      (out_rel_valid ? (desc_one << rel_entry) : {SCH_NDESC{1'b0}});
 
   assign pend_next = (pend & ~pend_clear) | pend_set;
 
@@ -432,21 +453,21 @@ module dbd_sch_adm (
   end
 
   always @(posedge clk) begin
-    if (adm_denied) pend_reason[desc_pick] <= SCH_REASON_QUOTA;
-    if (end_abort) pend_reason[dmp_end_desc] <= SCH_REASON_OVERRUN;
-    if (end_flush) pend_reason[dmp_end_desc] <= SCH_REASON_FLUSHED;
-    if (done_flush_valid) pend_reason[done_flush_desc] <= SCH_REASON_FLUSHED;
-    if (queue_flush_valid) pend_reason[queue_flush_desc] <= SCH_REASON_FLUSHED;
-    if (out_rel_valid) pend_reason[out_rel_desc] <= SCH_REASON_RELEASE;
+    if (adm_denied) pend_reason[pick_entry] <= SCH_REASON_QUOTA;
+    if (end_abort) pend_reason[end_entry] <= SCH_REASON_OVERRUN;
+    if (end_flush) pend_reason[end_entry] <= SCH_REASON_FLUSHED;
+    if (done_flush_valid) pend_reason[done_entry] <= SCH_REASON_FLUSHED;
+    if (queue_flush_valid) pend_reason[queue_entry] <= SCH_REASON_FLUSHED;
+    if (out_rel_valid) pend_reason[rel_entry] <= SCH_REASON_RELEASE;
   end
 
   // DESCRIPTORS
   // The descriptor of a withdrawn grant goes straight back, because the refusal that follows
   // takes a descriptor of its own.
   wire [SCH_NDESC-1:0] desc_release =
-      ((free_state == SCH_FREE_END) ? (desc_one << free_desc) : {SCH_NDESC{1'b0}}) |
-      (alloc_cut ? (desc_one << req_desc) : {SCH_NDESC{1'b0}});
-  wire [SCH_NDESC-1:0] desc_take = adm_decide ? (desc_one << desc_pick) : {SCH_NDESC{1'b0}};
+      ((free_state == SCH_FREE_END) ? (desc_one << free_entry) : {SCH_NDESC{1'b0}}) |
+      (alloc_cut ? (desc_one << req_entry) : {SCH_NDESC{1'b0}});
+  wire [SCH_NDESC-1:0] desc_take = adm_decide ? (desc_one << pick_entry) : {SCH_NDESC{1'b0}};
 
   assign desc_busy_next = (desc_busy & ~desc_release) | desc_take;
 
@@ -460,9 +481,9 @@ module dbd_sch_adm (
 
   always @(posedge clk) begin
     if (adm_decide) begin
-      desc_vno[desc_pick]  <= req_vno;
-      desc_long[desc_pick] <= req_long;
-      desc_code[desc_pick] <= meta_wr_data[SCH_META_MC_LSB+DBD_MC_CODE_LSB+:DBD_CODE_W];
+      desc_vno[pick_entry]  <= req_vno;
+      desc_long[pick_entry] <= req_long;
+      desc_code[pick_entry] <= meta_wr_data[SCH_META_MC_LSB+DBD_MC_CODE_LSB+:DBD_CODE_W];
     end
   end
 

@@ -145,31 +145,40 @@ module dbd_sch_drr (
   wire    [DBD_ESNO_W-1:0] esno_rdata;
   reg     [DBD_DESC_W-1:0] rec_read_desc;  // completion read address
 
+  // DESCRIPTOR ENTRY
+  function automatic [SCH_DESC_IW-1:0] desc_entry;
+    input [DBD_DESC_W-1:0] desc;
+    begin
+      desc_entry = desc[SCH_DESC_IW-1:0];
+      if (SCH_DESC_GUARD && ({1'b0, desc} >= SCH_DESC_COUNT)) desc_entry = {SCH_DESC_IW{1'b0}};
+    end
+  endfunction
+
   dbd_ram_1r1w #(
       .DEPTH(SCH_NDESC),
       .WIDTH(SCH_META_W),
-      .AW   (DBD_DESC_W)
+      .AW   (SCH_DESC_IW)
   ) u_meta (
       .clk      (clk),
       .ram_re   (meta_re),
-      .ram_raddr(meta_raddr),
+      .ram_raddr(desc_entry(meta_raddr)),
       .ram_rdata(meta_rdata),
       .ram_we   (meta_wr_en),
-      .ram_waddr(meta_wr_addr),
+      .ram_waddr(desc_entry(meta_wr_addr)),
       .ram_wdata(meta_wr_data)
   );
 
   dbd_ram_1r1w #(
       .DEPTH(SCH_NDESC),
       .WIDTH(DBD_ESNO_W),
-      .AW   (DBD_DESC_W)
+      .AW   (SCH_DESC_IW)
   ) u_esno (
       .clk      (clk),
       .ram_re   (rec_pt_req),
-      .ram_raddr(rec_read_desc),
+      .ram_raddr(desc_entry(rec_read_desc)),
       .ram_rdata(esno_rdata),
       .ram_we   (dmp_end_valid),
-      .ram_waddr(dmp_end_desc),
+      .ram_waddr(desc_entry(dmp_end_desc)),
       .ram_wdata(dmp_end_esno)
   );
 
@@ -309,7 +318,7 @@ module dbd_sch_drr (
   reg rec_page_due;
 
   assign rec_pt_req  = (rec_state == SCH_REC_PAGE);
-  assign rec_pt_addr = {sch_rec_desc, {SCH_PIDX_W{1'b0}}};
+  assign rec_pt_addr = {desc_entry(sch_rec_desc), {SCH_PIDX_W{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -77,10 +77,19 @@ module dbd_sch_fifo (
     if (flush_any) queue_flush_desc <= head[flush_vno];
   end
 
+  // DESCRIPTOR ENTRY
+  function automatic [SCH_DESC_IW-1:0] desc_entry;
+    input [DBD_DESC_W-1:0] desc;
+    begin
+      desc_entry = desc[SCH_DESC_IW-1:0];
+      if (SCH_DESC_GUARD && ({1'b0, desc} >= SCH_DESC_COUNT)) desc_entry = {SCH_DESC_IW{1'b0}};
+    end
+  endfunction
+
   // UPDATES
   always @(posedge clk) begin
     if (push_valid && (count[push_vno] != {(DBD_DESC_W + 1) {1'b0}})) begin
-      next_desc[tail[push_vno]] <= push_desc;
+      next_desc[desc_entry(tail[push_vno])] <= push_desc;
     end
   end
 
@@ -101,7 +110,7 @@ module dbd_sch_fifo (
           if (count[i] == 1) begin
             head[i] <= push_desc;
           end else begin
-            head[i] <= next_desc[head[i]];
+            head[i] <= next_desc[desc_entry(head[i])];
           end
           if (!(push_valid && (push_vno == i[DBD_VNO_W-1:0]))) begin
             count[i] <= count[i] - 1'b1;

@@ -77,6 +77,15 @@ module dbd_sch_port (
   output wire free_pt_gnt;
   output wire [DBD_PAGE_W-1:0] pt_rd_page;
 
+  // DESCRIPTOR ENTRY
+  function automatic [SCH_DESC_IW-1:0] desc_entry;
+    input [DBD_DESC_W-1:0] desc;
+    begin
+      desc_entry = desc[SCH_DESC_IW-1:0];
+      if (SCH_DESC_GUARD && ({1'b0, desc} >= SCH_DESC_COUNT)) desc_entry = {SCH_DESC_IW{1'b0}};
+    end
+  endfunction
+
   // GRANTS
   wire grant_ldpc_wr = ldpc_wr_req && !dmp_wr_req;
   wire grant_ldpc_rd = ldpc_rd_req && !dmp_wr_req && !ldpc_wr_req;
@@ -118,8 +127,9 @@ module dbd_sch_port (
   wire [SCH_PWORD_W-1:0] grant_offset = grant_offset_full[SCH_PWORD_W-1:0];
 
   // PAGE TABLE
+  wire [SCH_DESC_IW-1:0] grant_entry = desc_entry(grant_desc);
   wire pt_re = grant_listed || rec_pt_req || free_pt_req;
-  wire [SCH_PT_AW-1:0] pt_raddr = grant_listed ? {grant_desc, grant_pidx} :
+  wire [SCH_PT_AW-1:0] pt_raddr = grant_listed ? {grant_entry, grant_pidx} :
                                   rec_pt_req ? rec_pt_addr : free_pt_addr;
 
   dbd_ram_1r1w #(
