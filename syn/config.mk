@@ -42,8 +42,7 @@ LAYOUT_LIST_trk_rot = trk
 LAYOUT_LIST_trk_wr = trk
 LAYOUT_LIST_lre_derot = lre
 LAYOUT_LIST_lre_buf = lre
-# At 32 entries the 7-bit buffer addresses can point past the flop arrays, so this run is not a
-# legal design (README known issues). Only 128 entries would fill the address.
+# At 32 entries the buffers take the low 5 bits of their 7-bit addresses (LRE_BUF_IW).
 LAYOUT_DEFINES_lre_buf = -D DBD_LAYOUT_LRE_BUF_DEPTH=32
 LAYOUT_LIST_lre_ctrl = lre
 LAYOUT_LIST_lre_corr = lre
@@ -68,13 +67,13 @@ SKIP_INCREMENTAL_REPAIR_UNITS = ldpc
 export SKIP_INCREMENTAL_REPAIR = $(if $(filter $(UNIT),$(SKIP_INCREMENTAL_REPAIR_UNITS)),1,0)
 
 # out: per-VNO rings, statistics and registers are the bulk, so two VNOs and two carriers.
-# This run is not a legal design, because the register reads and the builder and release round
-# robins keep 3-bit VNO and carrier numbers (README known issues).
+# The per-VNO and per-carrier arrays take the low bits of the VNO and carrier numbers, a number
+# past the count reads as zero, and the round robins wrap at the count (OUT_VNO_IW, OUT_CAR_IW).
 LAYOUT_DEFINES_out = -D DBD_LAYOUT_NVNO=2 -D DBD_LAYOUT_NCAR=2
 
 # sch: 32 of the 128 descriptors, so the descriptor flop arrays shrink and the metadata RAM stays in macros.
-# This run is not a legal design, because descriptor numbers from the ports keep 7 bits and index
-# the shrunk arrays directly (README known issues).
+# The per-descriptor arrays take the low 5 bits of a descriptor number (SCH_DESC_IW). sch keeps
+# 3-bit VNO numbers into its per-VNO arrays, so it runs only with all 8 VNOs.
 LAYOUT_DEFINES_sch = -D DBD_LAYOUT_NDESC=32
 
 # dmp: its demapper datapath alone is past 40,000 cells and has no size of its own, so the unit is

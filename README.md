@@ -179,12 +179,12 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | ddc | `ddc`, the whole unit with 1 of its 8 slots and 1 of its 7 halfband stages | The 8 slots are identical, and the slot keeps its mixer, its halfband engine at full width and a stage with its tap store and lane copies. The 7-way stage read select becomes 1-way, and the ADC bus and strobe reach 1 mixer instead of 8, so their full-size timing is from `make synth`. |
 | mf | `mf_ctl` (calendar, input FIFOs, Farrow phase, sample history, stage tags, output counts) at full size; `mf_farrow`, one Farrow component; `mf_rrc`, 2 carriers and 9 taps | `dbd_mf` holds only connections. `mf_ctl` is 37,665 cells and runs whole, because at fewer carriers its 3-bit carrier index could point past the per-carrier arrays. The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete, and the line RAMs take the low bit of the carrier number (`MF_INDEX_W`). |
 | det | `det_taps` (the correlator's tap array, 15 of 95 taps), `det_metric`, `det_acq`, `det_regs`, `det_sym`, `det_samp`, `det_ctx`, `det_gardner`, `det_buf`, `det_winq` at full size, and `det_interp` (on-time point only) | The unit top holds only instances and wires. Every tap is the same delay pair, term select and adder input, and both adder levels keep their groups of 4. At 15 taps the final sum adds 1 group instead of 6, and the leaving-tap select of the power window has 16 inputs instead of 96, so their full-size timing is from `make synth`. The correlator's own pipeline control (input register, valid, last and offset delays, output register) is in no run and is timed by `make synth` only. The interpolator's mid-point is the same circuit as its on-time point. |
-| lre | `lre_buf` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries; `lre_corr` at 4 of 8 lanes; `lre_ctrl`, `lre_weigh`, `lre_phase`, `lre_derot` at full size | The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth); at 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by `make synth`. The 32-entry run is not a legal design, because its 7-bit addresses can reach past the buffers (Known issues). The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8. |
+| lre | `lre_buf` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries; `lre_corr` at 4 of 8 lanes; `lre_ctrl`, `lre_weigh`, `lre_phase`, `lre_derot` at full size | The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth); at 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by `make synth`. The buffers take the low 5 bits of their 7-bit addresses, so no address points past them. The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8. |
 | trk | `trk_store` (symbol store and its two macros, preamble statistics, burst-end register), `trk_est`, `trk_rot`, `trk_wr`, and the reader as `trk_rd_sched`, `trk_rd_burst`, `trk_rd_hdr`, `trk_rd_req`, all at full size | The shared CORDICs and multipliers are the bulk and have no size of their own. The reader is 59,518 cells, so it runs as its four modules. Its queue stage `trk_rd_sched` is 41,180 cells, nearly all per-carrier queue flops, and runs at full size, because at fewer carriers its 3-bit carrier index could point past the queues. |
 | dmp | `dmp_stage`, `dmp_proj`, `dmp_metric`, `dmp_demap`, the four modules of the unit, each at full size | Every path between the four modules starts and ends at a flop, so each run times all of its own paths. |
-| sch | 32 of the 128 descriptors | The LLR buffer (6 macros), its port, the page search, admission and the scheduler of 8 VNOs are full size. The per-descriptor arrays shrink and the descriptor search has 5 levels instead of 7, so its full-size timing is from `make synth`. The 32-descriptor run is not a legal design, because descriptor numbers from the ports keep 7 bits (Known issues). |
+| sch | 32 of the 128 descriptors | The LLR buffer (6 macros), its port, the page search, admission and the scheduler of 8 VNOs are full size. The per-descriptor arrays shrink and the descriptor search has 5 levels instead of 7, so its full-size timing is from `make synth`. The per-descriptor arrays and RAMs take the low 5 bits of a descriptor number. |
 | ldpc | 8 of the 64 lanes | Each lane and its control copy per 4 lanes are the full-size ones, every RAM keeps its depth, and the matrix RAM, prefetch, issue and controller are full size. The rotators have 3 of their 6 levels and the CRC takes 8 bits per clock, so their full-size timing is from `make synth`. |
-| out | 2 VNOs and 2 carriers | Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. This run is not a legal design, because VNO and carrier numbers keep 3 bits (Known issues). |
+| out | 2 VNOs and 2 carriers | Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. The per-VNO and per-carrier arrays take the low bit of a VNO or carrier number, a register of a VNO or carrier past the count reads as zero, and the round robins wrap at the count. |
 
 `make pnr_report` reads the final reports of each finished run into the table below (`make pnr_report PNR_UNITS="a b"` rewrites only those rows and keeps the others): router DRC from the detailed router, unrouted nets from the database, and the worst slack per corner by OpenSTA on the extracted parasitics, against this revision's `syn/constraint.sdc`. A run counts only if it was made from this revision's sources of the modules it holds and from the same flow settings, so a stale run fails the report.
 
@@ -209,9 +209,6 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run.
-- The `lre_buf` layout run (32 of 96 entries) is not a legal design. Its buffer RAMs are 32-entry flop arrays in `dbd_ram_1r1w` addressed with 7 bits (the fill count, the replay index and both engine addresses), so preamble symbols 32 to 95 are written and read past the array. Only 128 entries would fill the address, more than the 96 of full size (96,454 cells), so a legal reduced run needs an RTL change that narrows or guards the buffer address.
-- The `out` layout run (2 VNOs, 2 carriers) is not a legal design. The register reads of `dbd_out_regs` select carrier and VNO fields with the 3-bit field of the APB address (`cfg_car_nco[car_index*32+:32]` and 20 more part-selects), past vectors of 2 entries. The builder's round robin (`pick_next <= pick_vno + 1'b1`) reaches VNO numbers 2 and 3, whose part-selects of `ring_log2`, `ring_prod_next`, `slot_valid`, `ring_stride` and `ring_base` lie past their vectors and whose queue pop matches no queue, and the release round robin of `dbd_out_track` (`rel_next <= rel_vno + 1'b1`) also reaches 2 and 3, so its slot update matches no VNO. Every count under 8 keeps these and out is 124,057 cells at full size, so a legal reduced run needs an RTL change that narrows these numbers.
-- The `sch` layout run (32 of 128 descriptors) is not a legal design. The descriptor numbers on its ports (`dmp_end_desc`, `dmp_wr_desc`, `ldpc_done_desc`, `out_rel_desc`) keep 7 bits and index the 32-entry arrays `desc_vno`, `pend_reason`, `next_desc` and the Es/N0 RAM and the 128-entry page table directly. Only 128 descriptors fill the index and sch is 94,014 cells at full size, so a legal reduced run needs an RTL change that narrows or guards these numbers.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not been reviewed against the block-level timing, so copies that the block does not need are still in the RTL, and synthesis may merge copies that have the same data, enable and reset (DR-52).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (reasons in the datapath note), the statistics are 128 flop counters, several units replicate control registers for fan-out, and the block-power Es/N0 estimate added about 48,000 cells of wide products to trk, where the block-power sum rides the CORDIC tag through stages that only the header estimate needs.
 - Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap, so isolation is measured in two scenarios. In `target_isolation` most of B's codewords run to its cap and fail their CRC by design; `target_isolation_no_loss` has every B record pass.
