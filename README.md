@@ -194,6 +194,7 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | hdr | full | 30570 | 0.501 | 0 | 0 | 1.058 | -0.101 | 5.574 | -0.056 |
 | btp | full | 21168 | 0.345 | 0 | 0 | 0.461 | 0.111 | 5.268 | 0.154 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
+| dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 <!-- pnr table end -->
 
 The table was written by `make pnr_report` on a copy of this revision, where both runs were made with `make pnr` (three threads each, two runs at a time, about 115 minutes each, of which 85 in detailed routing). btp meets every check of `make pnr`. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This is the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
