@@ -87,7 +87,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Formal | `make formal` | 11 SymbiYosys tasks pass in 266 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and three reachability tasks fail as they must (`doc/formal.rst`) |
 | Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons; a mutant counts as killed only when its test reports FAIL (368 s on 8 cores) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the unit netlists of this revision |
-| Gate level, reset from X, whole block without buffers (1,081,517 cells) | `make gl_reset GL_BUFFERS=0` | pass on this revision: control outputs known in reset and for 64 clocks after, ID read back. Icarus build 166 s, run 148 s, peak resident size 12.0 GB under the 16 GB default limit (buffer removal done before). A first run at `GL_MEM_GB=11` stopped in the Icarus build on a failed allocation |
+| Gate level, reset from X, whole block without buffers | `make gl_reset GL_BUFFERS=0` | pass on this revision's `make synth` netlists: control outputs known in reset and for 64 clocks after, ID read back. Buffer removal, Icarus build 214 s and run 153 s, 9.4 minutes in all, peak resident size 12.0 GB under the 16 GB default limit |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine); not run on the unit netlists of this revision |
 | Gate level, `one_carrier_qpsk`, whole block without buffers (1,081,517 cells, 102 macros) | `make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11` | pass, 455 checks, 8 AXI bursts, 326 APB accesses. The 11 unit libraries took 3,338 s (ddc 900 s, det 721 s, mf 393 s, trk 311 s, lre 282 s, ldpc 194 s, dmp 177 s, out 141 s, sch 122 s, hdr 51 s, btp 46 s), the testbench build 23 s and the run 2,385 s (61 MB). 8,157 s of CPU in all. Peak memory 6.2 GB in one process and 10.8 GB summed over the processes of the det build (5 s samples) |
 
@@ -143,29 +143,29 @@ Other measured figures:
 | Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers | `COVERAGE=0 scripts/run_top.sh random_north_sea` and `random_monsoon` | 190 and 185 bursts, 144 and 130 bit-exact records, every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), 3 and 4 bursts overrun after admission. Longest decoder wait 749 and 60 clocks |
 | Random traffic with a crowded header in every superframe and carrier disables two superframes apart | `make test` (`top random_gale`, `top random_squall`) | 195 and 188 bursts, 145 and 125 bit-exact records, every other burst ends in an allowed drop (6 and 7 overruns after admission, 1 and 2 flushed). Longest decoder wait 271 and 133 clocks. These two seeds found DR-54 and DR-55 |
 
-Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth` on this revision (4 jobs). Every unit was synthesized from this revision's sources (`make synth` refuses a unit netlist older than its sources). A unit is timed against its port budgets (30% of the period on each side). The block was timed in two ways, both on this revision:
+Worst slack at the slow corner (1.08 V, 125 C) after synthesis, port buffering and electrical repair, without wires, from `make synth` on this revision (3 jobs, with the units in two calls, `SYNTH_UNITS="ddc det mf hdr btp trk ldpc dmp"` and then `"lre sch out"` after the last RTL change, then the block with `SYNTH_UNITS=top`). Every unit was synthesized from this revision's sources (`make synth` refuses a unit netlist older than its sources). A unit is timed against its port budgets (30% of the period on each side). The block was timed in two ways, both on this revision:
 
-- The whole block, linked from the unit netlists, with every path between units through the top-level wiring. This step ran alone on the machine under the 18 GB limit of `SYNTH_BLOCK_MEM_GB` and took 20 minutes. Its column gives the worst path ending in each unit, and its worst path is det's `u_samp.win_word` into `fill_word` with +0.68 ns, with no failing endpoint.
+- The whole block, linked from the unit netlists, with every path between units through the top-level wiring. This step ran alone on the machine (the layout runs and a CI run were stopped for its duration) under the 18 GB limit of `SYNTH_BLOCK_MEM_GB`, took 16.5 minutes and peaked at 12.8 GB resident. Its column gives the worst path ending in each unit, and its worst path is det's `u_samp.win_word` into `fill_word` with +0.69 ns, with no failing endpoint.
 - Every path between units against the OpenSTA timing models of the eleven unit netlists (the model step of `make synth`, also run alone by `SYNTH_BLOCK=models`). The worst path between units is hdr's `hdr_code_pend` into ldpc with +3.65 ns.
 
 Hold is timed before clock-tree synthesis and hold repair, so SRAM data-input hold times show as negative. The register copies for fan-out were not reviewed against these figures.
 
 | Unit | Cells | SRAM macros | Std-cell area (mm2) | SRAM area (mm2) | Setup, unit (ns) | Setup in the whole block (ns) | Hold (ns) |
 |---|---|---|---|---|---|---|---|
-| ddc | 667,192 | 0 | 7.85 | 0 | +4.18 | +5.06 | +0.24 |
+| ddc | 667,192 | 0 | 7.85 | 0 | +4.17 | +5.06 | +0.24 |
 | mf | 308,194 | 0 | 3.70 | 0 | +3.98 | +4.00 | +0.24 |
 | btp | 18,847 | 1 | 0.31 | 0.49 | +2.60 | +2.60 | -0.78 |
-| det | 412,764 | 3 | 4.87 | 1.25 | +0.68 | +0.68 | -0.81 |
-| lre | 193,201 | 2 | 2.35 | 0.19 | +1.18 | +1.18 | -0.73 |
+| det | 413,411 | 3 | 4.87 | 1.25 | +0.69 | +0.69 | -0.81 |
+| lre | 193,207 | 2 | 2.35 | 0.19 | +1.01 | +0.93 | -0.73 |
 | hdr | 25,311 | 1 | 0.43 | 0.10 | +3.48 | +5.82 | -0.76 |
 | trk | 234,987 | 2 | 2.92 | 0.53 | +2.01 | +4.24 | -0.59 |
 | dmp | 151,138 | 0 | 1.68 | 0 | +3.17 | +4.65 | +0.24 |
-| sch | 94,014 | 12 | 1.38 | 3.53 | +1.47 | +2.74 | -0.79 |
+| sch | 95,172 | 12 | 1.38 | 3.53 | +1.51 | +2.73 | -0.79 |
 | ldpc | 160,951 | 74 | 1.99 | 5.39 | +1.57 | +1.57 | -0.76 |
-| out | 124,057 | 7 | 1.65 | 0.67 | +2.74 | +2.65 | -0.76 |
-| block | 2,406,394 | 102 | 29.22 | 12.15 | | +0.68, no failing endpoint | -0.81 |
+| out | 123,628 | 7 | 1.65 | 0.67 | +2.69 | +2.60 | -0.76 |
+| block | 2,407,887 | 102 | 29.22 | 12.15 | | +0.69, no failing endpoint | -0.81 |
 
-Between units, against the unit models: setup +3.65 ns, hold -0.58 ns before hold repair (`u_out/cfg_wdata` into btp). The unit times of `make synth` on this machine were 23 minutes of Yosys for ddc, under 10 for every other unit, and 20 minutes for the whole block.
+Between units, against the unit models: setup +3.65 ns, hold -0.58 ns before hold repair (`u_out/cfg_wdata` into btp). The unit times of `make synth` on this machine, beside three layout runs, were 27 minutes of Yosys for ddc and under 9 for every other unit, and the block took 16.5 minutes.
 
 ### Place and route
 
@@ -193,6 +193,7 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 |---|---|---|---|---|---|---|---|---|---|
 | hdr | full | 30570 | 0.501 | 0 | 0 | 1.058 | -0.101 | 5.574 | -0.056 |
 | btp | full | 21168 | 0.345 | 0 | 0 | 0.461 | 0.111 | 5.268 | 0.154 |
+| ddc | NCAR=1 DDC_NSTAGE=1 | 32294 | 0.436 | 0 | 0 | 2.740 | 0.312 | 6.245 | 0.155 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 <!-- pnr table end -->
