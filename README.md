@@ -76,16 +76,16 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 ## Results
 
-Every figure names the target that produced it. The CI targets were run by `.ci/run` on a clean clone of this revision (commit `7404d63`, with an empty HOME) on the eight-core machine, beside one layout run in its first stages: green in 1,565 s. Synthesis, layout and the gate-level checks ran on copies of the same sources on that machine. The commits after the clone change the README only.
+Every figure names the target that produced it. The CI targets were run by `.ci/run` on a clean clone of this revision (commit `5837981`, with an empty HOME) on the eight-core machine, beside three layout runs, `make synth` and `make gl_test`: green in 5,218 s, of which the run was stopped for 1,607 s while the block step of `make synth` and `make gl_reset` ran alone, so it took 3,611 s on a shared machine and its stage times below are not CI times. Synthesis, layout and the gate-level checks ran on copies of the same sources on that machine. The commits after the clone change the README and comments and the unit list of the layout report in `syn/config.mk` only.
 
 | Check | Target | Result |
 |---|---|---|
-| Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (63 s held to two cores) |
-| Elaboration | `make elab` | no latch, loop, undriven or multiply driven net (23 s) |
-| Tests | `make test` | all 145 entries of `dv/tests.txt` pass (103 unit and back-end runs with the `meet_*` benches, 38 top-level scenarios, 4 model scripts), none marked known, each failing also on a non-zero simulator or check exit (873 s on 8 cores) |
-| Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 98.3% of branches over 141 runs, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan hit; 19 of the 20 unit checker cover points hit, and the hole `c_fill_before_first` of the det checker is listed in `dv/cover_holes.txt` (Known issues) |
-| Formal | `make formal` | 11 SymbiYosys tasks pass in 266 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and three reachability tasks fail as they must (`doc/formal.rst`) |
-| Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons; a mutant counts as killed only when its test reports FAIL (368 s on 8 cores) |
+| Lint, Verilator `-Wall` and slang `-Weverything` | `make lint` | no unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (47 s) |
+| Elaboration | `make elab` | no latch, loop, undriven or multiply driven net (24 s) |
+| Tests | `make test` | all 148 entries of `dv/tests.txt` pass (106 unit and back-end runs with the `meet_*` benches, 38 top-level scenarios, 4 model scripts), none marked known, each failing also on a non-zero simulator or check exit (4,294 s on the shared machine) |
+| Line and branch coverage of the RTL | `make coverage` | 98.7% of lines, 97.9% of branches over 144 runs, every exclusion with its reason in `dv/coverage_waivers.txt`; 24 of 24 cover points of the test plan and 21 of 21 unit checker cover points hit, and `dv/cover_holes.txt` lists none |
+| Formal | `make formal` | 11 SymbiYosys tasks pass in 318 s on 2 jobs: the dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) by k-induction, codeword exit and pages bounded at 17 clocks, page, dispatch-rule and out record tasks bounded at 14 to 32 clocks, and three reachability tasks fail as they must (`doc/formal.rst`) |
+| Mutants | `make mutants` | 30 deliberate faults of `dv/mutants.tsv` on this revision's RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, M03 and M11 waived with their reasons; a mutant counts as killed only when its test reports FAIL (522 s on the shared machine) |
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the unit netlists of this revision |
 | Gate level, reset from X, whole block without buffers | `make gl_reset GL_BUFFERS=0` | pass on this revision's `make synth` netlists: control outputs known in reset and for 64 clocks after, ID read back. Buffer removal, Icarus build 214 s and run 153 s, 9.4 minutes in all, peak resident size 12.0 GB under the 16 GB default limit |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine); not run on the unit netlists of this revision |
@@ -198,11 +198,11 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 <!-- pnr table end -->
 
-The table was written by `make pnr_report` on a copy of this revision, where both runs were made with `make pnr` (three threads each, two runs at a time, about 115 minutes each, of which 85 in detailed routing). btp meets every check of `make pnr`. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This is the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
+The table was written by `make pnr_report` on copies of this revision. hdr and btp were laid out on the revision before, whose sources of these two units are the ones of this revision, and their run folders are not on this machine, so their rows are kept as written then. The other rows were laid out on this revision with `make pnr` at two or three threads, three runs at a time, beside synthesis, gate-level and CI runs at a higher priority. btp, ddc, mf_farrow and dmp_stage meet every check of `make pnr`. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This was the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
 
-In both runs the first detailed-routing iteration left 14,043 (hdr) and 12,942 (btp) violations, nearly all Metal2 spacing and shorts, from global routes with 14% to 28% usage of Metal2 and Metal3, no overflow and Metal4 and Metal5 below 2%. The router cleared them in its fourth iteration (298 and 412 left after the third, 1 and 2 after the fourth). Keeping 30% of Metal2 and 20% of the upper layers free in global routing (`syn/fastroute.tcl`) moved almost no wire onto Metal4 and Metal5. The first-iteration violations fell by 9% (hdr) and 12% (btp) from the runs before it, which also differ in their RTL, so the setting is not shown to be the cause.
+out ran at 2 VNOs and 2 carriers with the platform's 40 um macro halo and a 30% core utilization, now a legal design after the index changes of this revision. It stopped in clock-tree synthesis: the hold repair found 6,746 endpoints under the 0.2 ns margin (worst -0.41 ns, on the data inputs of the record store macros), and stopped at the flow's limit on inserted buffers after 7,438 hold buffers, with the worst hold slack at +0.10 ns and no setup violation. Its earlier run, on the revision before and at 30 um halos, stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow), +0.23 ns after clock-tree synthesis.
 
-On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree synthesis gave +0.23 ns, and its global routing stopped with GRT-0116: 1,114 overflow at 16% total usage, on Metal2 to Metal5 around its 7 macros (Metal4 and Metal5 overflowed at under 5% usage), as in sch's second run. sch, ldpc and ddc were not started again on this revision, and the sub-unit runs of mf, det, lre, trk and dmp were not started on this revision either (their last runs were made on an earlier revision and stopped in routing or earlier). Their best figures are in the known issues.
+Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration (6,310 for mf_farrow, 14,306 for dmp_stage and 16,765 for ddc in this revision's runs) from global routes that use Metal2 and Metal3 almost alone, and clears them in four to six iterations. Keeping 30% of Metal2 and 20% of the upper layers free in global routing (`syn/fastroute.tcl`) moved almost no wire onto Metal4 and Metal5. The cause was not found.
 
 ## Known issues
 
@@ -219,9 +219,8 @@ On this revision also out was started, at 2 VNOs and 2 carriers. Its clock-tree 
 - The random scenarios check timing-dependent outcomes with some margins: quota refusals are judged against page polls every 256 clocks per VNO, the decoder wait is measured only while a VNO is surely eligible, and MODCOD rewrites are kept 9,000 clocks from headers of their entry. A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know. The model gives the overruns after admission as possible, not sure, and `random_north_sea` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
 - The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone. The sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4. The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (reasons in the datapath note).
 - Test gaps: `target_throughput` does not require the records to pass their CRC. The top-level interrupt sweeps (`irq_clear_sweep`, `irq_mask`, `irq_drop_sweep`, `irq_bus_error_sweep`) find the clock in which RECORD, DROP or BUS_ERROR sets from the `irq` port, so they rest on the specified one-clock delay from status to line. DROP is swept on 'no detect' drops only, whose clock `irq_drop_sweep` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons; the DROP that the 'bus error' drop sets in `irq_bus_error_sweep` is masked and left out of its comparison. At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
-- Coverage: `make coverage` checks the cover points of the unit checkers as well as those of the top. The det checker's `c_fill_before_first` (a refill request for a word before the carrier's first sample) is now hit by the det seed `first_slot_early`, whose first slot starts at the marker on the epoch's first sample and whose burst lies at the earliest searched offset, so the span starts at sample 0 and the first symbol needs sample -1. That run with coverage counters (`COVERAGE=1 scripts/run_unit.sh det first_slot_early`) hits it once, and the point is no longer listed in `dv/cover_holes.txt`. `make coverage` was not run again for this, so its row in the Results is still that of the earlier revision, with the point as a listed hole. `c_full_queue` of the same checker watched only carrier 0's window queue, while the seed `full_queue` fills carrier 2's, and now watches every carrier.
 - Test weaknesses found by reading the testbenches and scripts and not fixed: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design; a number field of the top-level vector files that starts with hex digits and then holds other characters (`12g4`) is read as far as the digits.
 - The `meet_*` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 - The burst Es/N0 estimate meets its bounds with little spread margin where the pilot blocks are many. Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB. The worst point of `dv/model/measure_esno.py` is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound), and each spread is known to about 5% at 200 bursts. The ship-motion unit seeds, which the bound does not cover, report a bias of -0.04 dB and a spread of 0.38 dB (`heave_and_roll`, 3 to 20 dB) and +0.01 dB and 0.79 dB (`pilot_wrap`, -1 to 5 dB) over 28 bursts each.
 - Verilator accepts signals named `unused*` without a waiver line (its default `--unused-regexp`).
-- CI time on two cores: `.ci/run` on a clean clone of the revision before the build changes below, held to two cores (`taskset -c 0,1`, with layout runs on the other six), took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s. Since then the unit benches are built with `--output-split-cfuncs 200` (gcc had spent 250 CPU seconds on one function of the RAM wrapper bench), builds compile through ccache where it is installed, `make mutants` runs one mutant per core, and `make test` and `make formal` start their longest work first. Measured held to two cores (`taskset -c 0,1`), before and after these changes, in CPU seconds: `make mutants` 2,376 before and 1,420 after (builds 1,572 and 703, test runs 34 and 34, proofs about 730 and 650 process seconds), with the same 30 results; the 107 unit and model lines of `dv/tests.txt` under `make test` (run from a copy of the list without the top-level lines) 1,988 and 1,211, of which the 17 unit coverage builds 1,618 and 832 and the RAM wrapper bench build 261 and 44, with byte-identical coverage data from all 103 unit runs. The top-level runs are not changed by this: 14 of them took 1,301 CPU seconds with the top build (191) before the change, about 80 each. `make formal` took 776 CPU seconds; its longest task (`dbd_sch_order order`, 247 s) used to start ninth of ten, and from the measured task times the new order ends after 397 s on two workers instead of 483 s (computed, not timed). These runs shared the two cores with other builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times. `.ci/run` on this revision took 1,565 s on eight cores (lint 30 s, elab 23 s, test 873 s, coverage 4 s, formal 266 s, mutants 368 s) and was not timed on two cores. `make test` as a whole took 5,131 CPU seconds held to two cores after these changes (wall time shared, so not a CI time), so with 1,420 for mutants and 776 for formal two cores would need at least about an hour (computed, not timed).
+- CI time on two cores: `.ci/run` on a clean clone of the revision before the build changes below, held to two cores (`taskset -c 0,1`, with layout runs on the other six), took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s. Since then the unit benches are built with `--output-split-cfuncs 200` (gcc had spent 250 CPU seconds on one function of the RAM wrapper bench), builds compile through ccache where it is installed, `make mutants` runs one mutant per core, and `make test` and `make formal` start their longest work first. Measured held to two cores (`taskset -c 0,1`), before and after these changes, in CPU seconds: `make mutants` 2,376 before and 1,420 after (builds 1,572 and 703, test runs 34 and 34, proofs about 730 and 650 process seconds), with the same 30 results; the 107 unit and model lines of `dv/tests.txt` under `make test` (run from a copy of the list without the top-level lines) 1,988 and 1,211, of which the 17 unit coverage builds 1,618 and 832 and the RAM wrapper bench build 261 and 44, with byte-identical coverage data from all 103 unit runs. The top-level runs are not changed by this: 14 of them took 1,301 CPU seconds with the top build (191) before the change, about 80 each. `make formal` took 776 CPU seconds; its longest task (`dbd_sch_order order`, 247 s) used to start ninth of ten, and from the measured task times the new order ends after 397 s on two workers instead of 483 s (computed, not timed). These runs shared the two cores with other builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times. `.ci/run` on the revision before took 1,565 s on eight cores beside one layout run (lint 30 s, elab 23 s, test 873 s, coverage 4 s, formal 266 s, mutants 368 s). On this revision it ran beside three layout runs, `make synth` and `make gl_test` (3,611 s of running time), so no CI time was measured, and it was not timed on two cores. `make test` as a whole took 5,131 CPU seconds held to two cores after these changes (wall time shared, so not a CI time), so with 1,420 for mutants and 776 for formal two cores would need at least about an hour (computed, not timed).
