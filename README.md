@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path. The synthesized netlist of the whole block passes `one_carrier_qpsk` (`make gl_test`) and leaves reset from X with every control output known (`make gl_reset`). Not met: of the layout runs of `make pnr` only btp meets every check (hdr misses hold by 0.10 ns on three SRAM pins, the other units have no finished run on this revision), and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path (+0.69 ns). The synthesized netlist of the whole block leaves reset from X with every control output known (`make gl_reset`, this revision) and passed `one_carrier_qpsk` (`make gl_test`) on the revision before, whose run on this revision had not finished when this was written (Results). Not met: the layout checks of `make pnr` (btp, ddc, mf_farrow and dmp_stage meet every check, hdr misses hold by 0.10 ns, out, ldpc and sch miss after two attempts, and the other sub-unit runs did not finish on this revision), and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
 
 ## Features that work today
 
@@ -89,7 +89,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the unit netlists of this revision |
 | Gate level, reset from X, whole block without buffers | `make gl_reset GL_BUFFERS=0` | pass on this revision's `make synth` netlists: control outputs known in reset and for 64 clocks after, ID read back. Buffer removal, Icarus build 214 s and run 153 s, 9.4 minutes in all, peak resident size 12.0 GB under the 16 GB default limit |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine); not run on the unit netlists of this revision |
-| Gate level, `one_carrier_qpsk`, whole block without buffers (1,081,517 cells, 102 macros) | `make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11` | pass, 455 checks, 8 AXI bursts, 326 APB accesses. The 11 unit libraries took 3,338 s (ddc 900 s, det 721 s, mf 393 s, trk 311 s, lre 282 s, ldpc 194 s, dmp 177 s, out 141 s, sch 122 s, hdr 51 s, btp 46 s), the testbench build 23 s and the run 2,385 s (61 MB). 8,157 s of CPU in all. Peak memory 6.2 GB in one process and 10.8 GB summed over the processes of the det build (5 s samples) |
+| Gate level, `one_carrier_qpsk`, whole block without buffers (1,081,517 cells, 102 macros) | `make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11` | on this revision: the 11 unit libraries and the testbench built in 3,817 s beside the CI and layout runs, and the run had not finished when this was written. On the revision before: pass, 455 checks, 8 AXI bursts, 326 APB accesses. The 11 unit libraries took 3,338 s (ddc 900 s, det 721 s, mf 393 s, trk 311 s, lre 282 s, ldpc 194 s, dmp 177 s, out 141 s, sch 122 s, hdr 51 s, btp 46 s), the testbench build 23 s and the run 2,385 s (61 MB). 8,157 s of CPU in all. Peak memory 6.2 GB in one process and 10.8 GB summed over the processes of the det build (5 s samples) |
 
 | Requirement target | Target | Measured |
 |---|---|---|
@@ -206,8 +206,8 @@ Every detailed route starts from thousands of Metal2 spacing and short violation
 
 ## Known issues
 
-- Layout: only btp meets every check of `make pnr` on this revision, so the release checks of layout are not met. hdr, in its third attempt, is routed with no DRC violation and meets setup (+1.06 ns), but misses hold by 0.10 ns at the slow corner and 0.06 ns at the fast one on three input pins of its 256 x 32 two-port SRAM (`u_soft_ram`), which is its best figure. The flow repairs hold only before detailed routing, on estimated wires, so a hold repair after detailed routing or a wider hold margin for that macro's pins would be needed, and neither was run. out (2 VNOs, 2 carriers) stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow at 16% usage), and its best figure is +0.23 ns after clock-tree synthesis. `syn/config.mk` now puts out beside sch in `WIDE_MACRO_UNITS` (the platform's 40 um macro halo and a 30% core utilization), which no run has tried yet. sch and ldpc were not run again after their second attempts: sch's best figure is +0.01 ns after clock-tree synthesis (its second run stopped in global routing with congestion around its 12 macros, 551 overflow at 6.8% usage, and `syn/config.mk` now gives it the platform's 40 um macro halo and a 30% core utilization, which no run has tried), and ldpc's is +0.61 ns after clock-tree synthesis (its global routing stopped with GRT-0183 in the reroute after repair, and the resumed run without that repair did not finish). ddc (1 slot, 1 stage) was never run whole. The sub-unit runs of mf, det, lre, trk and dmp were not run on this revision. Of them det_regs met every check on an earlier revision with the same sources, but its run folder is not on this machine. Each detailed route of this revision's runs took about 85 minutes on three threads, from about 13,000 Metal2 violations in its first iteration.
-- Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,406,394 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own. Both ran with the gate-level scripts of the commit before the audit merge, which did not yet compare the netlist's source digest, on the netlists of this revision's `make synth`. That run wrote no digest for the block, so the current scripts refuse its block netlist until `make synth` runs again.
+- Layout: the release checks of `make pnr` are not met. btp and ddc (1 slot, 1 stage) meet every check as whole units, and of the sub-unit runs mf_farrow and dmp_stage do. Misses after two or more attempts, with their best figures: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on three input pins of its 256 x 32 two-port SRAM after detailed routing (third attempt), which needs a hold repair after detailed routing or a wider hold margin for that macro, neither run; out (2 VNOs, 2 carriers) stopped in clock-tree synthesis at the flow's limit on hold buffers, with hold at +0.10 ns against the 0.2 ns margin and no setup violation, and in its earlier run in global routing with congestion around its 7 macros, +0.23 ns after clock-tree synthesis; ldpc (8 lanes, sources unchanged since) has +0.61 ns after clock-tree synthesis, its global routing having stopped with GRT-0183 in the reroute after repair; sch (32 descriptors) has +0.01 ns after clock-tree synthesis, its second run having stopped in global routing with congestion around its 12 macros (551 overflow). Both sch runs were of the revision before, whose 32-descriptor build was not a legal design, and sch has no run with the legal RTL or the wide macro halo of `syn/config.mk`. Not run to the end on this revision: mf_rrc and mf_ctl (still routing when this revision was written), det (of its 11 runs, det_ctx and det_gardner, det_sym, det_regs and det_winq were started last and did not finish in time), lre (6 runs), trk (8 runs) and dmp_proj, dmp_metric and dmp_demap.
+- Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,407,887 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run.
