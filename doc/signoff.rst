@@ -104,7 +104,7 @@ What they do not check
 Results
 -------
 
-On this revision the whole block passes both checks without its buffers: ``make gl_reset GL_BUFFERS=0`` and ``make gl_test GL_BUFFERS=0``, the latter with every record, counter and producer index of ``one_carrier_qpsk`` compared with the model.
+On this revision the whole block passes ``make gl_reset GL_BUFFERS=0``. ``make gl_test GL_BUFFERS=0`` passed on the revision before, with every record, counter and producer index of ``one_carrier_qpsk`` compared with the model, and its run on this revision is given in the README.
 The unit rows of the table were run on the unit netlists of an earlier revision and were not run again on this one.
 ``make gl_test`` builds one Verilator library per unit, because a flat build of the whole block ran out of a 9 GB limit.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
@@ -197,10 +197,10 @@ Memory is the peak resident size of the run, build times include the netlist wra
      - 158 s
      - 2.1 GB
    * - ``make gl_reset GL_BUFFERS=0`` (whole block)
-     - top, 1,081,517 cells without buffers
+     - top, 1,098,340 cells without buffers (2,407,887 less the 1,309,547 removed)
      - pass
-     - 166 s
-     - 148 s
+     - 214 s
+     - 153 s
      - 12.0 GB
    * - ``make gl_test GL_UNIT=hdr``
      - hdr, 22,203 cells
