@@ -200,7 +200,7 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 <!-- pnr table end -->
 
-The table was written by `make pnr_report` on copies of this revision. hdr and btp were laid out on the revision before, whose sources of these two units are the ones of this revision, and their run folders are not on this machine, so their rows are kept as written then. The other rows were laid out on this revision with `make pnr` at two or three threads, three runs at a time, beside synthesis, gate-level and CI runs at a higher priority. btp, ddc, mf_farrow, mf_rrc, det_ctx and dmp_stage meet every check of `make pnr`. det_sym (the symbol ring, about 600 cells and one 1024 x 32 two-port macro) stopped in clock-tree synthesis like out: its hold repair met 427 endpoints under the margin (worst -0.49 ns, on the macro's data inputs) and stopped at the flow's buffer limit after 270 buffers, with the worst hold slack at +0.07 ns. The limit is a share of the instances, so a small design around a macro whose data inputs need 0.65 ns of hold reaches it first. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This was the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
+The table was written by `make pnr_report` on copies of this revision. hdr and btp were laid out on the revision before, which has the same sources for these two units. Their run folders are not on this machine, so their rows are kept as written then. The other rows were laid out on this revision with `make pnr` at two or three threads, three runs at a time, beside synthesis, gate-level and CI runs at a higher priority. btp, ddc, mf_farrow, mf_rrc, det_ctx and dmp_stage meet every check of `make pnr`. det_sym (the symbol ring, about 600 cells and one 1024 x 32 two-port macro) stopped in clock-tree synthesis like out: its hold repair met 427 endpoints under the margin (worst -0.49 ns, on the macro's data inputs) and stopped at the flow's buffer limit after 270 buffers, with the worst hold slack at +0.07 ns. In both runs the limit came at about a fifth of the instance count, so a small design around a macro whose data inputs need 0.65 ns of hold reaches it first, and the flow has no variable that raises it. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This was the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
 
 out ran at 2 VNOs and 2 carriers with the platform's 40 um macro halo and a 30% core utilization, now a legal design after the index changes of this revision. It stopped in clock-tree synthesis: the hold repair found 6,746 endpoints under the 0.2 ns margin (worst -0.41 ns, on the data inputs of the record store macros), and stopped at the flow's limit on inserted buffers after 7,438 hold buffers, with the worst hold slack at +0.10 ns and no setup violation. Its earlier run, on the revision before and at 30 um halos, stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow), +0.23 ns after clock-tree synthesis.
 
