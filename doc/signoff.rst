@@ -104,7 +104,7 @@ What they do not check
 Results
 -------
 
-On this revision the whole block passes ``make gl_reset GL_BUFFERS=0``. ``make gl_test GL_BUFFERS=0`` passed on the revision before, with every record, counter and producer index of ``one_carrier_qpsk`` compared with the model, and its run on this revision is given in the README.
+On this revision the whole block passes both checks without its buffers: ``make gl_reset GL_BUFFERS=0`` and ``make gl_test GL_BUFFERS=0``, the latter with every record, counter and producer index of ``one_carrier_qpsk`` compared with the model (455 checks, the run 1,832 s after 3,817 s of library and testbench builds).
 The unit rows of the table were run on the unit netlists of an earlier revision and were not run again on this one.
 ``make gl_test`` builds one Verilator library per unit, because a flat build of the whole block ran out of a 9 GB limit.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
@@ -215,11 +215,11 @@ Memory is the peak resident size of the run, build times include the netlist wra
      - 127 s
      - 0.7 GB
    * - ``make gl_test GL_BUFFERS=0 GL_JOBS=3`` (whole block)
-     - top, 1,081,517 cells and 102 macros without buffers
+     - top, 1,098,340 cells and 102 macros without buffers
      - pass, 455 checks, 8 AXI bursts
-     - 3,338 s for the 11 libraries (ddc 900 s), 23 s for the testbench
-     - 2,385 s
-     - 6.2 GB in the largest build process, 61 MB in the run
+     - 3,817 s for the 11 libraries and the testbench (ddc 991 s), beside other runs
+     - 1,832 s
+     - 6.1 GB in the largest build process, 61 MB in the run
 
 The unit netlists of the earlier revision were written by ``make synth`` there, and every unit has changed since.
 The whole-block netlist is this revision's.

@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path (+0.69 ns). The synthesized netlist of the whole block leaves reset from X with every control output known (`make gl_reset`, this revision) and passed `one_carrier_qpsk` (`make gl_test`) on the revision before, whose run on this revision had not finished when this was written (Results). Not met: the layout checks of `make pnr` (btp, ddc, mf_farrow, mf_rrc, det_ctx and dmp_stage meet every check, hdr misses hold by 0.10 ns, out, ldpc and sch miss after two attempts, and the other sub-unit runs did not finish on this revision), and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path (+0.69 ns). The synthesized netlist of the whole block leaves reset from X with every control output known (`make gl_reset`, this revision) and passes `one_carrier_qpsk` (`make gl_test`, this revision). Not met: the layout checks of `make pnr` (btp, ddc, mf_farrow, mf_rrc, det_ctx and dmp_stage meet every check, hdr misses hold by 0.10 ns, out, ldpc and sch miss after two attempts, and the other sub-unit runs did not finish on this revision), and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
 
 ## Features that work today
 
@@ -89,7 +89,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | Gate level, reset from X, one unit's netlist in the RTL top | `make gl_reset GL_UNIT=x` | pass for each of the 11 unit netlists of the earlier `make synth` run (before DR-44 to DR-48 and the module splits): control outputs known in reset and 64 clocks after (ddc, the largest, 5.6 GB and 15 minutes in Icarus); not run on the unit netlists of this revision |
 | Gate level, reset from X, whole block without buffers | `make gl_reset GL_BUFFERS=0` | pass on this revision's `make synth` netlists: control outputs known in reset and for 64 clocks after, ID read back. Buffer removal, Icarus build 214 s and run 153 s, 9.4 minutes in all, peak resident size 12.0 GB under the 16 GB default limit |
 | Gate level, `one_carrier_qpsk`, one unit's netlist in the RTL top | `make gl_test GL_UNIT=x` | pass with the hdr and btp netlists of the earlier run, 455 checks each; the other nine units not run (about 40 minutes of Verilator build each on the shared machine); not run on the unit netlists of this revision |
-| Gate level, `one_carrier_qpsk`, whole block without buffers (1,081,517 cells, 102 macros) | `make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11` | on this revision: the 11 unit libraries and the testbench built in 3,817 s beside the CI and layout runs, and the run had not finished when this was written. On the revision before: pass, 455 checks, 8 AXI bursts, 326 APB accesses. The 11 unit libraries took 3,338 s (ddc 900 s, det 721 s, mf 393 s, trk 311 s, lre 282 s, ldpc 194 s, dmp 177 s, out 141 s, sch 122 s, hdr 51 s, btp 46 s), the testbench build 23 s and the run 2,385 s (61 MB). 8,157 s of CPU in all. Peak memory 6.2 GB in one process and 10.8 GB summed over the processes of the det build (5 s samples) |
+| Gate level, `one_carrier_qpsk`, whole block without buffers (1,098,340 cells, 102 macros) | `make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11` | pass on this revision's `make synth` netlists, 455 checks, 8 AXI bursts, 326 APB accesses. The 11 unit libraries and the testbench built in 3,817 s beside the CI and layout runs, and the run took 1,832 s; 94.5 minutes in all with the buffer removal, peak resident size 6.1 GB |
 
 | Requirement target | Target | Measured |
 |---|---|---|
