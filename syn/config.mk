@@ -19,7 +19,7 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
 # laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
-LAYOUT_UNITS = hdr btp ddc mf_farrow mf_rrc det_ctx dmp_stage
+LAYOUT_UNITS = hdr btp ddc mf_farrow mf_rrc det_regs det_ctx dmp_stage
 
 # lre and trk: their shared engines alone are past 40,000 cells, so their parts are laid out one
 # by one. The CORDIC at the top of trk is the same module as the one inside trk_est, and

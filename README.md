@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path (+0.69 ns). The synthesized netlist of the whole block leaves reset from X with every control output known (`make gl_reset`, this revision) and passes `one_carrier_qpsk` (`make gl_test`, this revision). Not met: the layout checks of `make pnr` (btp, ddc, mf_farrow, mf_rrc, det_ctx and dmp_stage meet every check, hdr misses hold by 0.10 ns, out, ldpc and sch miss after two attempts, and the other sub-unit runs did not finish on this revision), and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. The block timing of `make synth` was measured on this revision and has no failing path (+0.69 ns). The synthesized netlist of the whole block leaves reset from X with every control output known (`make gl_reset`, this revision) and passes `one_carrier_qpsk` (`make gl_test`, this revision). Not met: the layout checks of `make pnr` (btp, ddc, mf_farrow, mf_rrc, det_regs, det_ctx and dmp_stage meet every check, hdr misses hold by 0.10 ns, out, ldpc and sch miss after two attempts, and the other sub-unit runs did not finish on this revision), and the decoding loss of rate 1/3 at N = 6,144 is 0.29 dB against the 0.25 dB target (Known issues).
 
 ## Features that work today
 
@@ -196,11 +196,12 @@ The port budgets are measured from the clock at one flop of the design (`-refere
 | ddc | NCAR=1 DDC_NSTAGE=1 | 32294 | 0.436 | 0 | 0 | 2.740 | 0.312 | 6.245 | 0.155 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
 | mf_rrc | NCAR=2 MF_RRC_TAPS=9 | 28016 | 0.371 | 0 | 0 | 3.381 | 0.293 | 6.750 | 0.161 |
+| det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
 | det_ctx | full | 19500 | 0.351 | 0 | 0 | 1.341 | 0.324 | 5.707 | 0.135 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 <!-- pnr table end -->
 
-The table was written by `make pnr_report` on copies of this revision. hdr and btp were laid out on the revision before, which has the same sources for these two units. Their run folders are not on this machine, so their rows are kept as written then. The other rows were laid out on this revision with `make pnr` at two or three threads, three runs at a time, beside synthesis, gate-level and CI runs at a higher priority. btp, ddc, mf_farrow, mf_rrc, det_ctx and dmp_stage meet every check of `make pnr`. det_sym (the symbol ring, about 600 cells and one 1024 x 32 two-port macro) stopped in clock-tree synthesis like out: its hold repair met 427 endpoints under the margin (worst -0.49 ns, on the macro's data inputs) and stopped at the flow's buffer limit after 270 buffers, with the worst hold slack at +0.07 ns. In both runs the limit came at about a fifth of the instance count, so a small design around a macro whose data inputs need 0.65 ns of hold reaches it first, and the flow has no variable that raises it. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This was the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
+The table was written by `make pnr_report` on copies of this revision. hdr and btp were laid out on the revision before, which has the same sources for these two units. Their run folders are not on this machine, so their rows are kept as written then. The other rows were laid out on this revision with `make pnr` at two or three threads, three runs at a time, beside synthesis, gate-level and CI runs at a higher priority. btp, ddc, mf_farrow, mf_rrc, det_regs, det_ctx and dmp_stage meet every check of `make pnr`. det_sym (the symbol ring, about 600 cells and one 1024 x 32 two-port macro) stopped in clock-tree synthesis like out: its hold repair met 427 endpoints under the margin (worst -0.49 ns, on the macro's data inputs) and stopped at the flow's buffer limit after 270 buffers, with the worst hold slack at +0.07 ns. In both runs the limit came at about a fifth of the instance count, so a small design around a macro whose data inputs need 0.65 ns of hold reaches it first, and the flow has no variable that raises it. hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (`u_soft_ram`, a 256 x 32 two-port macro) miss hold after detailed routing: `A_ADDR[5]` by 0.10 ns at the slow corner and `B_DIN[15]` and `B_DIN[7]` by up to 0.04 ns, against a macro hold time of 0.65 ns. The flow repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing. This was the third attempt at hdr (the first missed one hold path by 0.01 ns), so the miss is listed in the known issues with this figure.
 
 out ran at 2 VNOs and 2 carriers with the platform's 40 um macro halo and a 30% core utilization, now a legal design after the index changes of this revision. It stopped in clock-tree synthesis: the hold repair found 6,746 endpoints under the 0.2 ns margin (worst -0.41 ns, on the data inputs of the record store macros), and stopped at the flow's limit on inserted buffers after 7,438 hold buffers, with the worst hold slack at +0.10 ns and no setup violation. Its earlier run, on the revision before and at 30 um halos, stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow), +0.23 ns after clock-tree synthesis.
 
@@ -208,7 +209,7 @@ Every detailed route starts from thousands of Metal2 spacing and short violation
 
 ## Known issues
 
-- Layout: the release checks of `make pnr` are not met. btp and ddc (1 slot, 1 stage) meet every check as whole units, and of the sub-unit runs mf_farrow, mf_rrc, det_ctx and dmp_stage do. Misses after two or more attempts, with their best figures: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on three input pins of its 256 x 32 two-port SRAM after detailed routing (third attempt), which needs a hold repair after detailed routing or a wider hold margin for that macro, neither run; out (2 VNOs, 2 carriers) stopped in clock-tree synthesis at the flow's limit on hold buffers, with hold at +0.10 ns against the 0.2 ns margin and no setup violation, and in its earlier run in global routing with congestion around its 7 macros, +0.23 ns after clock-tree synthesis; ldpc (8 lanes, sources unchanged since) has +0.61 ns after clock-tree synthesis, its global routing having stopped with GRT-0183 in the reroute after repair; sch (32 descriptors) has +0.01 ns after clock-tree synthesis, its second run having stopped in global routing with congestion around its 12 macros (551 overflow). Both sch runs were of the revision before, whose 32-descriptor build was not a legal design, and sch has no run with the legal RTL or the wide macro halo of `syn/config.mk`. Not run to the end on this revision: mf_ctl (still routing when this revision was written), det (of its 11 runs det_ctx meets every check, det_sym stopped in clock-tree synthesis at the flow's hold-buffer limit with hold at +0.07 ns against the 0.2 ns margin, det_gardner and det_regs were still running, and det_winq, det_taps, det_metric, det_acq, det_samp, det_buf and det_interp were not started), lre (6 runs), trk (8 runs) and dmp_proj, dmp_metric and dmp_demap.
+- Layout: the release checks of `make pnr` are not met. btp and ddc (1 slot, 1 stage) meet every check as whole units, and of the sub-unit runs mf_farrow, mf_rrc, det_regs, det_ctx and dmp_stage do. Misses after two or more attempts, with their best figures: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on three input pins of its 256 x 32 two-port SRAM after detailed routing (third attempt), which needs a hold repair after detailed routing or a wider hold margin for that macro, neither run; out (2 VNOs, 2 carriers) stopped in clock-tree synthesis at the flow's limit on hold buffers, with hold at +0.10 ns against the 0.2 ns margin and no setup violation, and in its earlier run in global routing with congestion around its 7 macros, +0.23 ns after clock-tree synthesis; ldpc (8 lanes, sources unchanged since) has +0.61 ns after clock-tree synthesis, its global routing having stopped with GRT-0183 in the reroute after repair; sch (32 descriptors) has +0.01 ns after clock-tree synthesis, its second run having stopped in global routing with congestion around its 12 macros (551 overflow). Both sch runs were of the revision before, whose 32-descriptor build was not a legal design, and sch has no run with the legal RTL or the wide macro halo of `syn/config.mk`. Not run to the end on this revision: mf_ctl (still routing when this revision was written), det (of its 11 runs det_regs and det_ctx meet every check, det_sym stopped in clock-tree synthesis at the flow's hold-buffer limit with hold at +0.07 ns against the 0.2 ns margin, det_gardner and det_winq were still running, and det_taps, det_metric, det_acq, det_samp, det_buf and det_interp were not started), lre (6 runs), trk (8 runs) and dmp_proj, dmp_metric and dmp_demap.
 - Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,407,887 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against floating-point belief propagation at 1% block error rate, above the 0.25 dB target (`make model`, which fails on it). Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder), so the loss is in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths. The other nine codes lose 0.03 to 0.17 dB.
