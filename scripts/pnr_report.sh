@@ -45,7 +45,7 @@ for unit in $units; do
   done <"$deps"
 
   settings() {
-    awk -v unit="$unit" '/^ *export /; $1 == "LAYOUT_DEFINES_" unit || $1 == "LAYOUT_LIST_" unit
+    awk -v unit="$unit" '/^ *export /; $1 == "LAYOUT_DEFINES_" unit || $1 == "LAYOUT_LIST_" unit || $1 == "HOLD_MARGIN_" unit
       $1 ~ /_UNITS$/ && $1 != "LAYOUT_UNITS" { member = 0; for (i = 3; i <= NF; i++) member += $i == unit; print $1, member }' "$1"
   }
   cmp -s <(settings "$root/syn/config.mk") <(settings "$work/src/syn/config.mk") ||
