@@ -58,7 +58,7 @@ A row whose test is not written yet says so and is also in the known-issues list
      - With a quantum below the codeword cost a backlogged VNO is skipped, and N = 6144 at a cap of 20 cannot meet 10%.
      - serious
      - quantum(v) >= C(v) is required, the bounds follow from it, and isolation is measured with N = 1536.
-     - sch testbench task ``t_drr_isolation``; back-end test ``isolation`` (every 160,000-clock window); top-level ``target_isolation`` (see the README for its set-up)
+     - sch testbench task ``t_drr_isolation``; back-end test ``isolation`` (every 160,000-clock window); top-level ``target_isolation`` (set-up in Results, section Targets)
    * - DR-10
      - A bus error with two records in flight left the producer index undefined.
      - minor

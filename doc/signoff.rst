@@ -1,3 +1,272 @@
+========
+Sign-off
+========
+
+Synthesis
+=========
+
+``make synth`` synthesizes every unit at full size with Yosys and times it with OpenSTA at the slow corner (1.08 V, 125 C) against its port budgets, which are 30% of the period on each side.
+Each unit netlist is also written as an OpenSTA timing model.
+The block is then timed in two ways:
+
+* Every path between units against the timing models of the eleven unit netlists (the model step, which ``SYNTH_BLOCK=models`` runs alone).
+* The whole block, linked from the unit netlists with every path between units through the top-level wiring, repaired and timed under an address-space limit (``SYNTH_BLOCK_MEM_GB``, 18 GB).
+
+The target refuses a unit netlist older than its sources, and ``SYNTH_UNITS=top`` redoes the block only.
+It runs outside CI and takes about an hour on 3 jobs.
+
+Synthesis results
+-----------------
+
+The figures are the worst slack after synthesis, port buffering and electrical repair, without wires.
+They come from ``make synth`` on the sources of commit ``5837981`` with 3 jobs, with the units in two calls (``SYNTH_UNITS="ddc det mf hdr btp trk ldpc dmp"`` and then ``"lre sch out"`` after the last RTL change), then the block with ``SYNTH_UNITS=top``.
+Every unit was synthesized from these sources.
+The whole-block step ran alone on the machine (the layout runs and a CI run were stopped for its duration) under the 18 GB limit, took 16.5 minutes and peaked at 12.8 GB resident.
+The unit steps ran beside three layout runs and took 27 minutes of Yosys for ddc and under 9 for every other unit.
+
+The column "Setup in the whole block" gives the worst path ending in each unit in the whole-block step.
+Its worst path is det's ``u_samp.win_word`` into ``fill_word`` with +0.69 ns, with no failing endpoint.
+Against the unit models, the worst path between units is hdr's ``hdr_code_pend`` into ldpc with +3.65 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - SRAM macros
+     - Std-cell area (mm2)
+     - SRAM area (mm2)
+     - Setup, unit (ns)
+     - Setup in the whole block (ns)
+     - Hold (ns)
+   * - ddc
+     - 667,192
+     - 0
+     - 7.85
+     - 0
+     - +4.17
+     - +5.06
+     - +0.24
+   * - mf
+     - 308,194
+     - 0
+     - 3.70
+     - 0
+     - +3.98
+     - +4.00
+     - +0.24
+   * - btp
+     - 18,847
+     - 1
+     - 0.31
+     - 0.49
+     - +2.60
+     - +2.60
+     - -0.78
+   * - det
+     - 413,411
+     - 3
+     - 4.87
+     - 1.25
+     - +0.69
+     - +0.69
+     - -0.81
+   * - lre
+     - 193,207
+     - 2
+     - 2.35
+     - 0.19
+     - +1.01
+     - +0.93
+     - -0.73
+   * - hdr
+     - 25,311
+     - 1
+     - 0.43
+     - 0.10
+     - +3.48
+     - +5.82
+     - -0.76
+   * - trk
+     - 234,987
+     - 2
+     - 2.92
+     - 0.53
+     - +2.01
+     - +4.24
+     - -0.59
+   * - dmp
+     - 151,138
+     - 0
+     - 1.68
+     - 0
+     - +3.17
+     - +4.65
+     - +0.24
+   * - sch
+     - 95,172
+     - 12
+     - 1.38
+     - 3.53
+     - +1.51
+     - +2.73
+     - -0.79
+   * - ldpc
+     - 160,951
+     - 74
+     - 1.99
+     - 5.39
+     - +1.57
+     - +1.57
+     - -0.76
+   * - out
+     - 123,628
+     - 7
+     - 1.65
+     - 0.67
+     - +2.69
+     - +2.60
+     - -0.76
+   * - block
+     - 2,407,887
+     - 102
+     - 29.22
+     - 12.15
+     -
+     - +0.69, no failing endpoint
+     - -0.81
+
+Hold is timed before clock-tree synthesis and hold repair, so the hold times of the SRAM data inputs show as negative here.
+Hold repair runs only in ``make pnr``.
+
+Timing limits
+-------------
+
+* The layout runs shrink some parts (the ddc stage select, the det final sum and leaving-tap select, the lre buffer read select, the ldpc rotators and CRC, the sch descriptor search), so the full-size timing of these parts rests on ``make synth`` alone.
+* The register copies for fan-out (always blocks under ``(* keep *)``) have not been reviewed against the block-level timing. Copies that the block does not need are therefore still in the RTL, and synthesis may merge copies that have the same data, enable and reset (Design review, DR-52).
+* The Gardner loop has no spare clock (13 of 14 clocks from issue to ring write) under the scheduling rule alone.
+* The det sample window holds a carrier to 4 loop symbols in flight, where the ring read would allow 6, and the det checker bounds it at 4.
+* The interpolator's sum of four products, the CORDIC micro-rotations, the ldpc running minimum and the sch DRR deficit each stay in one clock (Datapath, section Multipliers and accumulators).
+
+Area
+----
+
+* ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (Datapath, section Digital down-converter).
+* lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area.
+* The statistics are 128 flop counters, and several units replicate control registers for fan-out.
+* The block-power Es/N0 estimate added about 48,000 cells of wide products to trk, because the block-power sum rides the CORDIC tag through stages that only the header estimate needs.
+
+Layout
+======
+
+Every unit goes through the stock OpenROAD flow with ``make pnr UNIT=x``, from ``syn/config.mk`` and ``syn/constraint.sdc`` (slow and fast corners, 80 MHz, separate minimum and maximum delays on every port).
+A unit under 40,000 cells runs whole.
+A larger unit runs at a reduced size or as its sub-units, set only in ``syn/config.mk`` (the ``DBD_LAYOUT_`` macros of the include files and the ``LAYOUT_LIST_`` lines), so the RTL default stays full size.
+A sub-unit run gives its ports the unit port budgets, which is pessimistic where a flop inside the unit drives the port.
+
+The port budgets are measured from the clock at one flop of the design (``-reference_pin``), because the flop at the other end of a port sits on the same balanced clock tree.
+Measured from the clock port, as in the runs before the revision of commit ``5837981``, every input needed the depth of the tree as hold delay (4,949 hold endpoints in sch), and that delay then ate the setup budget of paths from an input to an output (Design review, DR-47).
+
+Runs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 37 55
+
+   * - Unit
+     - Layout runs
+     - Why they represent the full size
+   * - hdr, btp
+     - whole unit
+     - Under 40,000 cells.
+   * - ddc
+     - ``ddc``, the whole unit with 1 of its 8 slots and 1 of its 7 halfband stages
+     - The 8 slots are identical, and the slot keeps its mixer, its halfband engine at full width and a stage with its tap store and lane copies. The 7-way stage read select becomes 1-way, and the ADC bus and strobe reach 1 mixer instead of 8, so their full-size timing is from ``make synth``.
+   * - mf
+     - ``mf_ctl`` (calendar, input FIFOs, Farrow phase, sample history, stage tags, output counts) at full size, ``mf_farrow`` (one Farrow component), and ``mf_rrc`` (2 carriers and 9 taps)
+     - ``dbd_mf`` holds only connections. ``mf_ctl`` is 37,665 cells and runs whole, because at fewer carriers its 3-bit carrier index could point past the per-carrier arrays. The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete, and the line RAMs take the low bit of the carrier number (``MF_INDEX_W``).
+   * - det
+     - ``det_taps`` (the correlator's tap array, 15 of 95 taps), ``det_metric``, ``det_acq``, ``det_regs``, ``det_sym``, ``det_samp``, ``det_ctx``, ``det_gardner``, ``det_buf`` and ``det_winq`` at full size, and ``det_interp`` (on-time point only)
+     - The unit top holds only instances and wires. Every tap is the same delay pair, term select and adder input, and both adder levels keep their groups of 4. At 15 taps the final sum adds 1 group instead of 6, and the leaving-tap select of the power window has 16 inputs instead of 96, so their full-size timing is from ``make synth``. The correlator's own pipeline control (input register, valid, last and offset delays, output register) is in no run and is timed by ``make synth`` only. The interpolator's mid-point is the same circuit as its on-time point.
+   * - lre
+     - ``lre_buf`` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries, ``lre_corr`` at 4 of 8 lanes, and ``lre_ctrl``, ``lre_weigh``, ``lre_phase`` and ``lre_derot`` at full size
+     - The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth). At 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by ``make synth``. The buffers take the low 5 bits of their 7-bit addresses, so no address points past them. The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8.
+   * - trk
+     - ``trk_store`` (symbol store and its two macros, preamble statistics, burst-end register), ``trk_est``, ``trk_rot``, ``trk_wr``, and the reader as ``trk_rd_sched``, ``trk_rd_burst``, ``trk_rd_hdr`` and ``trk_rd_req``, all at full size
+     - The shared CORDICs and multipliers are the bulk and have no size of their own. The reader is 59,518 cells, so it runs as its four modules. Its queue stage ``trk_rd_sched`` is 41,180 cells, nearly all per-carrier queue flops, and runs at full size, because at fewer carriers its 3-bit carrier index could point past the queues.
+   * - dmp
+     - ``dmp_stage``, ``dmp_proj``, ``dmp_metric`` and ``dmp_demap``, the four modules of the unit, each at full size
+     - Every path between the four modules starts and ends at a flop, so each run times all of its own paths.
+   * - sch
+     - 32 of the 128 descriptors
+     - The LLR buffer (6 macros), its port, the page search, admission and the scheduler of 8 VNOs are full size. The per-descriptor arrays shrink and the descriptor search has 5 levels instead of 7, so its full-size timing is from ``make synth``. The per-descriptor arrays and RAMs take the low 5 bits of a descriptor number.
+   * - ldpc
+     - 8 of the 64 lanes
+     - Each lane and its control copy per 4 lanes are the full-size ones, every RAM keeps its depth, and the matrix RAM, prefetch, issue and controller are full size. The rotators have 3 of their 6 levels and the CRC takes 8 bits per clock, so their full-size timing is from ``make synth``.
+   * - out
+     - 2 VNOs and 2 carriers
+     - Each VNO's ring, queue, builder context, counters and interrupt are the full-size ones, and the APB slave, record builder and store (7 macros) and AXI manager are full size. The round robin and read selects serve 2 entries instead of 8. The per-VNO and per-carrier arrays take the low bit of a VNO or carrier number, a register of a VNO or carrier past the count reads as zero, and the round robins wrap at the count.
+
+``dbd_lre_weigh`` assumes 8 lanes, so the lane-count layout knob is valid only for the ``lre_corr`` run.
+
+Layout report
+-------------
+
+``make pnr_report`` reads the final reports of every run listed in ``LAYOUT_UNITS`` of ``syn/config.mk`` into the layout table of the README.
+``make pnr_report PNR_UNITS="a b"`` rewrites only those rows and keeps the others.
+Router DRC comes from the detailed router, unrouted nets from the database, and the worst slack per corner from OpenSTA on the extracted parasitics, against the current ``syn/constraint.sdc``.
+A run counts only if it was made from the current sources of the modules it holds and from the same flow settings, so a stale run fails the report.
+The report also fails on a missing report or figure, and, after writing the table, on a router DRC error, an unrouted net or a negative slack.
+
+Layout results
+--------------
+
+The table of the README was written by ``make pnr_report`` on copies of the sources of commit ``5837981``.
+hdr and btp were laid out on the revision before, which has the same sources for these two units.
+Their run folders are not on this machine, so their rows are kept as written then.
+The other rows were laid out on the sources of ``5837981`` with ``make pnr`` at two or three threads, three runs at a time, beside synthesis, gate-level and CI runs at a higher priority.
+
+btp, ddc, mf_farrow, mf_rrc, det_regs, det_ctx and dmp_stage meet every check of ``make pnr``.
+
+hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (``u_soft_ram``, a 256 x 32 two-port macro) miss hold after detailed routing.
+``A_ADDR[5]`` misses by 0.10 ns at the slow corner, and ``B_DIN[15]`` and ``B_DIN[7]`` by up to 0.04 ns, against a macro hold time of 0.65 ns.
+The flow of these runs repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing.
+This was the third attempt at hdr (the first missed one hold path by 0.01 ns).
+A hold repair after detailed routing or a wider hold margin for that macro would be needed, and neither has been run.
+
+det_sym (the symbol ring, about 600 cells and one 1024 x 32 two-port macro) stopped in clock-tree synthesis like out.
+Its hold repair met 427 endpoints under the margin (worst -0.49 ns, on the macro's data inputs) and stopped at the flow's buffer limit after 270 buffers, with the worst hold slack at +0.07 ns against the 0.2 ns margin.
+
+out ran at 2 VNOs and 2 carriers with the platform's 40 um macro halo and a 30% core utilization, a legal design after the index changes of the ``5837981`` revision.
+It stopped in clock-tree synthesis.
+The hold repair found 6,746 endpoints under the 0.2 ns margin (worst -0.41 ns, on the data inputs of the record store macros) and stopped at the flow's limit on inserted buffers after 7,438 hold buffers, with the worst hold slack at +0.10 ns and no setup violation.
+Its earlier run, on the revision before and at 30 um halos, stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow), with +0.23 ns after clock-tree synthesis.
+
+In both the det_sym and the out run the buffer limit came at about a fifth of the instance count.
+A small design around a macro whose data inputs need 0.65 ns of hold therefore reaches the limit first, and the flow has no variable that raises it.
+
+ldpc (8 lanes, with sources unchanged since its run) has +0.61 ns after clock-tree synthesis.
+Its global routing stopped with GRT-0183 in the reroute after repair.
+
+sch (32 descriptors) has +0.01 ns after clock-tree synthesis, and its second run stopped in global routing with congestion around its 12 macros (551 overflow).
+Both sch runs were of the revision before, whose 32-descriptor build was not a legal design, and sch has no run with the legal RTL or the wide macro halo of ``syn/config.mk``.
+
+These runs did not finish on the sources of ``5837981``:
+
+* mf_ctl was still routing when the table was written.
+* Of the 11 det runs, det_gardner and det_winq were still running, and det_taps, det_metric, det_acq, det_samp, det_buf and det_interp were not started.
+* lre (6 runs), trk (8 runs), and dmp_proj, dmp_metric and dmp_demap were not run to the end.
+
+Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration (6,310 for mf_farrow, 14,306 for dmp_stage and 16,765 for ddc in these runs), from global routes that use Metal2 and Metal3 almost alone, and clears them in four to six iterations.
+Keeping 30% of Metal2 and 20% of the upper layers free in global routing (``syn/fastroute.tcl``) moved almost no wire onto Metal4 and Metal5.
+The cause was not found.
+
+After the table was written, commit ``684a757`` changed the hold settings of ``syn/config.mk``: a per-unit hold margin (0.35 ns for hdr), and one more hold repair after the clock tree for det_sym and out (``syn/hold_repair.tcl``).
+No run has been made with these settings.
+``make pnr_report`` compares the export lines of ``syn/config.mk``, which these settings change, so the runs of the table no longer count as made with the current flow settings.
+We read this from the script and have not run the report since.
+
 Gate-level checks
 =================
 
@@ -27,7 +296,9 @@ Targets
 
 ``GL_NETLIST`` sets the netlist (default ``build/synth/top/netlist_buffered.v``).
 ``GL_UNIT`` selects what it holds. With ``top`` (the default) the whole block is the netlist. With a unit name (``GL_UNIT=out``) that unit's netlist from ``make synth`` takes the place of its RTL inside the RTL top, which lets us run both flows on a netlist that fits the machine.
-A missing netlist, a build error, a crash or a missing PASS line fails the target.
+A missing netlist, a build error, a crash or a missing PASS line fails the target, and ``make gl_test`` also fails on a simulator error exit as on a FAIL line.
+Both targets refuse a netlist whose ``sources.md5`` from ``make synth`` does not match the current sources.
+``scripts/gl_test.sh`` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own.
 
 With ``GL_BUFFERS=0`` the scripts first remove every buffer with the OpenROAD ``remove_buffers`` command (``syn/unbuffer.tcl``) and simulate what is left.
 A buffer passes 0, 1 and X unchanged in a zero-delay run, so both checks mean the same on the smaller netlist, and buffers are about half of the cells of the larger units.
@@ -101,11 +372,12 @@ What they do not check
 * More than one scenario, the bound assertions of the netlist part, and the target measurements.
 * In a mixed run, the RTL part starts from X under RTL semantics, which can hide an X that gates would show.
 
-Results
--------
+Gate-level results
+------------------
 
-On this revision the whole block passes both checks without its buffers: ``make gl_reset GL_BUFFERS=0`` and ``make gl_test GL_BUFFERS=0``, the latter with every record, counter and producer index of ``one_carrier_qpsk`` compared with the model (455 checks, the run 1,832 s after 3,817 s of library and testbench builds).
-The unit rows of the table were run on the unit netlists of an earlier revision and were not run again on this one.
+On the sources of commit ``5837981`` the whole block passes both checks without its buffers: ``make gl_reset GL_BUFFERS=0`` and ``make gl_test GL_BUFFERS=0``, the latter with every record, counter and producer index of ``one_carrier_qpsk`` compared with the model (455 checks, the run 1,832 s after 3,817 s of library and testbench builds).
+The unit rows of the table were run on the unit netlists of an earlier ``make synth`` run (before DR-44 to DR-48 of the design review and the module splits) and were not run again on the netlists of ``5837981``.
+``make gl_test`` ran one unit at a time with the hdr and btp netlists only, and the other nine units were not run, because each takes about 40 minutes of Verilator build on the shared machine.
 ``make gl_test`` builds one Verilator library per unit, because a flat build of the whole block ran out of a 9 GB limit.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
@@ -222,7 +494,14 @@ Memory is the peak resident size of the run, build times include the netlist wra
      - 6.1 GB in the largest build process, 61 MB in the run
 
 The unit netlists of the earlier revision were written by ``make synth`` there, and every unit has changed since.
-The whole-block netlist is this revision's.
+The whole-block netlist is the one of ``make synth`` on the sources of ``5837981``.
+
+``make gl_reset GL_BUFFERS=0`` on the whole block took 9.4 minutes in all with the buffer removal, with a peak resident size of 12.0 GB under the 16 GB default limit.
+``make gl_test GL_BUFFERS=0 GL_JOBS=3 GL_MEM_GB=11`` compared 455 checks, 8 AXI bursts and 326 APB accesses.
+Its 11 unit libraries and the testbench were built beside the CI and layout runs, and it took 94.5 minutes in all with the buffer removal.
+
+Both checks ran on the whole-block netlist without its buffers only.
+The buffered block (2,407,887 cells) was not run, because it would need about 19 GB in Icarus (section Memory and the whole block).
 
 Memory and the whole block
 --------------------------
@@ -233,7 +512,7 @@ The build (``ivl``) holds the peak, and the simulation needs about a third of it
 
 Buffers are 54% of the cells of the units (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
 Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell, and the block linked without buffers (``scripts/gl_unbuffer.sh top``) has 1,057,562 cells, so it is expected to need about 10.5 GB.
-On this revision the block without buffers has 1,081,517 cells and its build peaked at 12.0 GB, so a limit of 11 GB is too small. The buffered block has not been run.
+On the sources of ``5837981`` the block without buffers has 1,081,517 cells and its build peaked at 12.0 GB, so a limit of 11 GB is too small. The buffered block has not been run.
 
 Verilator runs into the same limit on the block without buffers:
 

@@ -1,0 +1,462 @@
+Results
+=======
+
+Every figure below names the make target that measured it.
+The figures were measured on the sources of commit ``5837981`` unless a row names an earlier revision.
+The RTL, the testbenches, the model, the Makefile and the scripts of the CI targets have not changed since that commit.
+The later commits change the documents, the layout settings in ``syn/config.mk`` and ``syn/hold_repair.tcl``, and ``scripts/pnr_report.sh`` only.
+Where this note says "the revision before", it means the revision before the one of commit ``5837981``.
+Synthesis, layout and the gate-level checks have their own note (Sign-off).
+
+CI run
+------
+
+``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
+We ran it on a clean clone of commit ``5837981``, with an empty HOME, on the eight-core machine, beside three layout runs, ``make synth`` and ``make gl_test``.
+It was green in 5,218 s, of which the run was stopped for 1,607 s while the block step of ``make synth`` and ``make gl_reset`` ran alone.
+It therefore took 3,611 s on a shared machine, and the stage times below are not CI times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Check
+     - Target
+     - Result
+   * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
+     - ``make lint``
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (47 s).
+   * - Elaboration
+     - ``make elab``
+     - No latch, loop, undriven or multiply driven net (24 s).
+   * - Tests
+     - ``make test``
+     - All 148 entries of ``dv/tests.txt`` pass (106 unit and back-end runs with the ``meet_*`` benches, 38 top-level scenarios, 4 model scripts), none marked known. Each also fails on a non-zero simulator or check exit (4,294 s on the shared machine).
+   * - Line and branch coverage of the RTL
+     - ``make coverage``
+     - 98.7% of lines and 97.9% of branches over 144 runs, every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 21 of 21 unit checker cover points are hit, and ``dv/cover_holes.txt`` lists none.
+   * - Formal
+     - ``make formal``
+     - 11 SymbiYosys tasks pass in 318 s on 2 jobs. The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+   * - Mutants
+     - ``make mutants``
+     - 30 deliberate faults of ``dv/mutants.tsv`` on this RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (522 s on the shared machine).
+
+The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
+
+Targets
+-------
+
+The requirement targets are measured by ``make test``, except the decoding loss, which ``make model`` measures outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Requirement target
+     - Target
+     - Measured
+   * - Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop
+     - ``make test`` (``top target_throughput``)
+     - 384 of 384 bursts give bit-exact records through the whole block, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB, 15 records failing their CRC as in the model, decoder load 27.9%.
+   * -
+     - ``make test`` (``backend throughput``)
+     - 112 of 112 records bit-exact on the back-end harness, no drop, 5.73 iterations on average at Es/N0 = 11.0 dB (model 5.71), 542.6 decoder clocks per codeword, decoder load 29.3%.
+   * - Isolation: A at the cap and over capacity, B loses nothing, every 160,000-clock window within 10% of the share
+     - ``make test`` (``top target_isolation``)
+     - B lost nothing. Worst window share A 1.031, B 0.969 over 459 windows with both backlogged (3 disjoint). 134 A records at the cap, each bit-exact to the model. Decoder load 98.0%.
+   * -
+     - ``make test`` (``top target_isolation_no_loss``)
+     - B's 96 records all kept with every CRC passing beside A at 104% of the decoder. 224 A records at the cap, each bit-exact to the model.
+   * -
+     - ``make test`` (``backend isolation``)
+     - B lost nothing. Worst window share A 1.026, B 0.974 over 431 windows with both backlogged.
+   * - Frequency: RMS error within 1.5 dB of the modified Cramer-Rao bound (L0 = 64, Es/N0 = 3 dB, offsets over 0.8 of the range)
+     - ``make test`` (``dv/model/measure_freq.py``)
+     - 0.94 dB above the bound, on the fixed-point model that the lre unit tests hold bit-exact to the RTL.
+   * - Decoding: at most 0.25 dB from floating-point belief propagation at 1% block error rate
+     - ``make model`` (``dv/model/measure_ldpc.py``)
+     - Met by 9 of the 10 default codes (loss 0.03 to 0.17 dB). Not met by rate 1/3 at N = 6,144, which loses 0.29 dB (section Decoding loss).
+   * - Es/N0 estimate (specification): bias within +/-0.25 dB and spread at most 1.25 times the Cramer-Rao bound, 0 to 15 dB, QPSK, 8PSK and 16APSK, N = 1,536 and 6,144, L0 = 32 and 96
+     - ``make test`` (``dv/model/measure_esno.py``)
+     - Met at all 72 points: bias -0.07 to +0.12 dB, spread 0.93 to 1.23 times the Cramer-Rao bound (200 bursts a point, section Es/N0 estimate).
+
+Isolation is measured in two scenarios.
+Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap.
+In ``target_isolation`` most of B's codewords therefore run to B's cap and fail their CRC by design, and ``target_isolation_no_loss`` has every B record pass.
+``target_isolation_no_loss`` checks only B's losses, because its window-share check needs no window by design.
+
+``target_throughput`` does not require the records to pass their CRC.
+
+At 0.95 of the estimator range the frequency estimate wraps to the other end of the range in 29 of 6,000 trials (0.5%) at Es/N0 = 3 dB (``make test``, ``dv/model/measure_freq.py``).
+The wrapped bursts dominate the RMS error there, which is 17.5 dB above the bound, and 2.7 dB without them.
+This is a property of the estimator, not of its widths.
+
+Es/N0 estimate
+--------------
+
+The Es/N0 estimate was measured by ``make test`` (``dv/model/measure_esno.py``) on the fixed-point lre and trk stages of the model (the block-power estimate of the tracking note), which their unit tests hold bit-exact to the RTL.
+The input comes from an ideal front end: symbol-spaced samples with white Gaussian noise, a random phase and a frequency offset within half of the lre range.
+Each row covers 0, 3, 6, 9, 12 and 15 dB with 200 bursts at every point, so each spread is known to about 5%.
+Bursts with a wrongly decoded header are left out and drawn again (2 to 5 at 0 dB with L0 = 32, none elsewhere).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - N
+     - L0
+     - Known symbols
+     - Bias (dB)
+     - Spread / Cramer-Rao bound
+     - Points in the bound
+   * - QPSK
+     - 1,536
+     - 32
+     - 112
+     - +0.01 to +0.11
+     - 1.00 to 1.14
+     - 6 of 6
+   * - QPSK
+     - 1,536
+     - 96
+     - 176
+     - -0.03 to +0.03
+     - 1.00 to 1.11
+     - 6 of 6
+   * - QPSK
+     - 6,144
+     - 32
+     - 256
+     - -0.06 to +0.05
+     - 1.06 to 1.23
+     - 6 of 6
+   * - QPSK
+     - 6,144
+     - 96
+     - 320
+     - -0.02 to +0.08
+     - 1.07 to 1.16
+     - 6 of 6
+   * - 8PSK
+     - 1,536
+     - 32
+     - 96
+     - -0.06 to +0.10
+     - 1.00 to 1.13
+     - 6 of 6
+   * - 8PSK
+     - 1,536
+     - 96
+     - 160
+     - -0.07 to +0.04
+     - 0.97 to 1.17
+     - 6 of 6
+   * - 8PSK
+     - 6,144
+     - 32
+     - 192
+     - -0.02 to +0.07
+     - 1.06 to 1.16
+     - 6 of 6
+   * - 8PSK
+     - 6,144
+     - 96
+     - 256
+     - -0.00 to +0.08
+     - 1.02 to 1.17
+     - 6 of 6
+   * - 16APSK
+     - 1,536
+     - 32
+     - 88
+     - -0.07 to +0.04
+     - 1.00 to 1.10
+     - 6 of 6
+   * - 16APSK
+     - 1,536
+     - 96
+     - 152
+     - -0.05 to +0.02
+     - 1.00 to 1.12
+     - 6 of 6
+   * - 16APSK
+     - 6,144
+     - 32
+     - 160
+     - -0.02 to +0.12
+     - 1.03 to 1.10
+     - 6 of 6
+   * - 16APSK
+     - 6,144
+     - 96
+     - 224
+     - -0.02 to +0.07
+     - 0.93 to 1.18
+     - 6 of 6
+
+The estimate meets its bounds with little spread margin where the pilot blocks are many.
+Every block takes its own phase, so the noise term keeps n - k of the n degrees of freedom of the known symbols, and the spread is about sqrt(n / (n - k)) times the Cramer-Rao bound at high Es/N0 and more at 0 dB.
+The worst point is QPSK at N = 6,144 and L0 = 32 at 0 dB, 0.58 dB against the limit of 0.59 dB (1.23 times the bound).
+
+The ship-motion unit seeds of trk (``make test``, ``unit trk heave_and_roll`` and ``unit trk pilot_wrap``), which the bound does not cover, report over 28 bursts each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Es/N0
+     - Bias (dB)
+     - Spread (dB)
+   * - ``heave_and_roll``
+     - 3 to 20 dB
+     - -0.04
+     - 0.38
+   * - ``pilot_wrap``
+     - -1 to 5 dB
+     - +0.01
+     - 0.79
+
+Decoding loss
+-------------
+
+``make model`` (``dv/model/measure_ldpc.py``) compares the fixed-point decoder model, which the ldpc unit tests hold bit-exact to the RTL, with floating-point belief propagation at the same cap of 20 iterations.
+Both run on QPSK and AWGN, with the demapper's 6-bit LLRs for the fixed point and exact LLRs for the float.
+Each decoder's crossing of 1% block error rate is bracketed on a 0.05 dB grid with at least 100 block errors above 1% and 50 below, and interpolated in log BLER, so its standard deviation is at most 0.020 dB.
+The run took 30 minutes on 2 workers.
+The target fails on a code that loses more than 0.25 dB or has no bracketed crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Es/N0 fixed (dB)
+     - Es/N0 float (dB)
+     - Loss (dB)
+     - Fixed point, frames/errors at Es/N0 (dB)
+     - Float BP, frames/errors at Es/N0 (dB)
+   * - n1536_r1_3
+     - -0.20
+     - -0.37
+     - 0.17
+     - 6,200/100 at -0.25, 10,000/99 at -0.20
+     - 7,500/100 at -0.40, 6,000/50 at -0.35
+   * - n1536_r1_2
+     - 1.82
+     - 1.77
+     - 0.05
+     - 9,200/107 at 1.80, 6,800/52 at 1.85
+     - 8,000/101 at 1.75, 6,600/50 at 1.80
+   * - n1536_r2_3
+     - 3.84
+     - 3.79
+     - 0.05
+     - 8,700/105 at 3.80, 5,500/51 at 3.85
+     - 7,000/104 at 3.75, 5,900/51 at 3.80
+   * - n1536_r3_4
+     - 4.84
+     - 4.81
+     - 0.03
+     - 6,400/102 at 4.80, 6,700/58 at 4.85
+     - 9,200/100 at 4.80, 8,200/52 at 4.85
+   * - n1536_r5_6
+     - 5.98
+     - 5.90
+     - 0.08
+     - 9,100/107 at 5.95, 6,000/52 at 6.00
+     - 6,900/103 at 5.85, 9,000/88 at 5.90
+   * - n6144_r1_3
+     - -0.47
+     - -0.76
+     - 0.29
+     - 6,200/103 at -0.50, 6,800/50 at -0.45
+     - 6,200/100 at -0.80, 5,900/51 at -0.75
+   * - n6144_r1_2
+     - 1.52
+     - 1.37
+     - 0.15
+     - 7,600/100 at 1.50, 7,800/51 at 1.55
+     - 8,300/102 at 1.35, 6,800/52 at 1.40
+   * - n6144_r2_3
+     - 3.56
+     - 3.43
+     - 0.13
+     - 9,400/100 at 3.55, 7,300/50 at 3.60
+     - 7,900/100 at 3.40, 6,200/50 at 3.45
+   * - n6144_r3_4
+     - 4.48
+     - 4.43
+     - 0.05
+     - 6,500/100 at 4.45, 6,600/51 at 4.50
+     - 7,400/101 at 4.40, 6,200/50 at 4.45
+   * - n6144_r5_6
+     - 5.62
+     - 5.55
+     - 0.08
+     - 7,900/100 at 5.60, 6,600/51 at 5.65
+     - 4,800/100 at 5.50, 5,300/51 at 5.55
+
+Rate 1/3 at N = 6,144 loses 0.29 dB, above the 0.25 dB target, and ``make model`` fails on it.
+Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder).
+The loss is therefore in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths.
+
+Other figures
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Figure
+     - Target
+     - Measured
+   * - AXI W beats per clock inside bursts, every channel ready
+     - ``make test`` (``unit out line_rate``)
+     - 1.00 (0.60 before the read-ahead), 0.63 over a run of records.
+   * - lre estimate at L0 = 96, and replay wait under a full symbol stream
+     - ``make test`` (``unit lre full_stream``)
+     - 580 clocks (budget 600). Replay wait at most 193 clocks, queue peak 193 of 256.
+   * - Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers
+     - ``COVERAGE=0 scripts/run_top.sh random_north_sea`` and ``random_monsoon``
+     - 190 and 185 bursts, 144 and 130 bit-exact records, and every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), and 3 and 4 bursts overrun after admission. Longest decoder wait 749 and 60 clocks.
+   * - Random traffic with a crowded header in every superframe and carrier disables two superframes apart
+     - ``make test`` (``top random_gale``, ``top random_squall``)
+     - 195 and 188 bursts, 145 and 125 bit-exact records, and every other burst ends in an allowed drop (6 and 7 overruns after admission, 1 and 2 flushed). Longest decoder wait 271 and 133 clocks. These two seeds found DR-54 and DR-55 (Design review).
+
+Tests
+-----
+
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in 38 scenarios of ``dv/tests.txt``.
+Every default code appears in the records of the random top-level scenarios.
+``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
+
+Bus-functional models of the ADC (with gaps in valid), the timing source and the APB4 manager (``dv/common``) sit next to the AXI memory model.
+A ship-motion channel (Doppler ramp and oscillator phase noise at 14 GHz) runs in trk unit seeds and top-level scenarios.
+
+Timing-dependent outcomes are checked in a checking mode.
+The model gives each burst a set of allowed outcomes, and the run is checked afterwards from logs of the AXI port, interrupts, APB accesses and scheduler buses.
+The check covers bit-exact records, the single end of each burst, statistics, quotas, the DRR wait bound, refused code writes and AXI stop.
+Scenarios can run any number of superframes.
+
+Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq.py``) cover the following:
+
+* Each of the 8 lines is raised only by its own VNO's record or drop, the line follows the mask, W1C clears it, and SLVERR gives halt and RESTART.
+* A status clear (from 3 clocks before to 3 after, with the bit clear and set before) and a mask write (from 2 before to 2 after, and back from 1 before to 1 after) are swept over the clock in which a record sets RECORD (``irq_clear_sweep``, ``irq_mask``).
+* The same sweeps run over the clock in which a 'no detect' drop sets DROP (``irq_drop_sweep``) and an injected SLVERR sets BUS_ERROR (``irq_bus_error_sweep``). In both, every other line is held in every clock of the sweep, one of them high.
+* ``quota_exact`` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
+
+Every pair of requests that meet on one register or resource in the same clock has a directed test (Interface, section Requests that meet).
+
+Test limits
+-----------
+
+The random scenarios check timing-dependent outcomes with some margins:
+
+* Quota refusals are judged against page polls every 256 clocks per VNO.
+* The decoder wait is measured only while a VNO is surely eligible.
+* MODCOD rewrites are kept 9,000 clocks from headers of their entry.
+* A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know.
+* The model gives the overruns after admission as possible, not sure, and ``random_north_sea`` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
+
+The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.
+DROP is swept on 'no detect' drops only, whose clock ``irq_drop_sweep`` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons.
+The DROP that the 'bus error' drop sets in ``irq_bus_error_sweep`` is masked and left out of its comparison.
+
+At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
+
+We found two weaknesses by reading the testbenches and scripts and have not fixed them:
+
+* ``target_isolation_no_loss`` checks only B's losses (section Targets).
+* A number field of the top-level vector files that starts with hex digits and then holds other characters (``12g4``) is read as far as the digits.
+
+The ``meet_*`` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
+
+Verilator accepts signals named ``unused*`` without a waiver line, because that is its default ``--unused-regexp``.
+
+Formal limits
+-------------
+
+The out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time.
+The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs.
+The reduced sizes come from a copy of the shared include file with four values changed (Formal checks of dbd_sch and dbd_out, sections Reduced sizes and Left out).
+
+CI targets
+----------
+
+``make test`` builds with coverage counters, so the suite runs once and ``make coverage`` reports on that run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it does
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang ``-Weverything`` on ``rtl/dbd_top.f``, every unit file list and the top with the RAM wrappers on SRAM macros (``DBD_SRAM_MACROS``, as laid out). Any warning fails. Waivers are only in ``rtl/dbd_lint.vlt``, ``rtl/dbd_lint_slang.f`` and ``rtl/dbd_lint_slang_macros.f``, one reason each.
+   * - ``make elab``
+     - Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net.
+   * - ``make test``
+     - Every line of ``dv/tests.txt``: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (``COVERAGE=0`` leaves them out). The first test of every build starts first, then the top-level runs.
+   * - ``make coverage``
+     - The line, branch and cover-point counts of the last ``make test``, merged into ``build/coverage/report.txt``. The tests run again first when the sources changed since. It fails on a cover point of the top or of a unit checker without a hit unless ``dv/cover_holes.txt`` lists it.
+   * - ``make formal``
+     - SymbiYosys proofs of the scheduler and output units, two tasks at a time, the three longest first.
+   * - ``make mutants``
+     - The 30 planted faults of ``dv/mutants.tsv``, each applied to a copy and run against its test, one mutant per core at once, those with a proof first, the copies sharing one ccache cache.
+   * - ``make model``
+     - The frequency target and the decoding loss of the ten default codes on the model, outside CI (about 35 minutes on 2 workers).
+
+CI time
+-------
+
+No CI time was measured on commit ``5837981``.
+``.ci/run`` ran there beside three layout runs, ``make synth`` and ``make gl_test`` (3,611 s of running time), and it was not timed on two cores.
+
+On the revision before, ``.ci/run`` took 1,565 s on eight cores beside one layout run: lint 30 s, elab 23 s, test 873 s, coverage 4 s, formal 266 s, mutants 368 s.
+
+On a clean clone of the revision before the build changes below, held to two cores (``taskset -c 0,1``, with layout runs on the other six), ``.ci/run`` took 6,626 s, or 110 minutes: lint 44 s, elab 42 s, test 4,009 s, coverage 9 s, formal 527 s and mutants 1,994 s.
+The build changes since then are these:
+
+* The unit benches are built with ``--output-split-cfuncs 200``, because gcc had spent 250 CPU seconds on one function of the RAM wrapper bench.
+* Builds compile through ccache where it is installed.
+* ``make mutants`` runs one mutant per core.
+* ``make test`` and ``make formal`` start their longest work first.
+
+We measured both sides held to two cores (``taskset -c 0,1``), before and after these changes, in CPU seconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before
+     - After
+   * - ``make mutants``, with the same 30 results
+     - 2,376
+     - 1,420
+   * - of which builds
+     - 1,572
+     - 703
+   * - of which test runs
+     - 34
+     - 34
+   * - of which proofs (process seconds)
+     - about 730
+     - about 650
+   * - the 107 unit and model lines of ``dv/tests.txt`` under ``make test``, from a copy of the list without the top-level lines
+     - 1,988
+     - 1,211
+   * - of which the 17 unit coverage builds
+     - 1,618
+     - 832
+   * - of which the RAM wrapper bench build
+     - 261
+     - 44
+
+The coverage data of all 103 unit runs was byte-identical before and after.
+The top-level runs are not changed by this: 14 of them took 1,301 CPU seconds with the top build (191) before the change, about 80 each.
+``make formal`` took 776 CPU seconds.
+Its longest task (``dbd_sch_order order``, 247 s) used to start ninth of ten, and from the measured task times the new order ends after 397 s on two workers instead of 483 s (computed, not timed).
+These runs shared the two cores with other builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times.
+
+``make test`` as a whole took 5,131 CPU seconds held to two cores after these changes (wall time shared, so not a CI time).
+With 1,420 for mutants and 776 for formal, two cores would need at least about an hour (computed, not timed).
