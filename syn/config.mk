@@ -17,7 +17,7 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # A unit past 40,000 cells is laid out at a smaller size, set here and nowhere else, so the RTL
 # default stays full size. LAYOUT_DEFINES_<unit> overrides sizes of the include files (the
 # DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
-# laid out alone (make pnr UNIT=<sub-unit>). The README gives each choice and its reason.
+# laid out alone (make pnr UNIT=<sub-unit>). The layout notes give each choice and its reason.
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
 LAYOUT_UNITS = hdr btp ddc mf_farrow mf_rrc det_regs det_ctx dmp_stage
 

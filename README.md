@@ -25,6 +25,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 | dbd_dmp | max-log demapping of QPSK, 8PSK and 16APSK (4+12), 6-bit LLRs, bit deinterleaver |
 | dbd_sch | LLR buffer of 85 pages, admission by quota, deficit round robin over decoder clocks, flush on disable |
 | dbd_ldpc | layered offset min-sum decoder, 64 lanes, one circulant per clock, early termination, CRC-16 |
+| dbd_out | APB4 registers, statistics, descriptor rings, AXI4 write manager, interrupts, AXI stop and idle |
 
 ## Status
 
