@@ -70,6 +70,7 @@ class Traffic:
     disable_from: int = 9       # superframe of the second phase from which the first disable is placed
     disable_step: int = 3       # superframes between the disables
     crowds: tuple = (3, 5, 7, 9, 11, 13, 15, 17)   # superframes of the second phase with a crowded header
+    aim_leads: tuple = ()       # clocks ahead of the crowded header, per fast carrier built after the small region
     seed: str = None            # name of the random draws, the scenario name unless given
     axi_ready: int = 70
 
@@ -112,24 +113,43 @@ class Builder:
     def periodic(self, car):
         return self.period / car.clocks_per_symbol >= PERIODIC_ROOM
 
+    def aim_start(self, car, heard, lead):
+        """Start of a slot of `car` whose header ends at least `lead` clocks before `heard`, if one fits."""
+        delay = self.top.pipeline_delay(car) + self.top.search_halfwidth(car) * car.clocks_per_symbol
+        start = int((heard - lead - delay) // car.clocks_per_symbol) - car.l0 - 32
+        room = int(self.period / car.clocks_per_symbol) - start - GUARD_SYMBOLS
+        if start < 8 or self.due(car, start) >= self.period - ISSUE_MARGIN or not self.fits(range(7), car, room):
+            return None
+        return start
+
     def plans(self, superframes, crowds=()):
         """Slots of every superframe of one phase: fast carriers repeat a layout, slow ones run on.
 
         In each superframe of `crowds` the slow carriers wait, when they can, for a slot whose header ends
         shortly before one of the small-region carrier, so that header waits behind their estimates.
+        With `aim_leads` the fast carriers built after the small-region carrier place one slot each so that
+        their headers end that many clocks before the same header, in every superframe.
         """
         rng = self.rng
         plans = [[] for _ in range(superframes)]
         layouts = {}
+        periodic = [c for c in self.carriers if self.periodic(c)]
+        aimed = None
+        leads = []
         owner = int(rng.integers(0, len(FIXED_VNOS)))
-        for rank, car in enumerate([c for c in self.carriers if self.periodic(c)]):
+        for rank, car in enumerate(periodic):
             room_total = int(self.period / car.clocks_per_symbol)
+            aim = self.aim_start(car, self.header_clock(0, aimed), leads.pop(0)) if aimed and leads else None
             start, layout = 8, []
             while self.due(car, start) < self.period - ISSUE_MARGIN:
-                room = room_total - start - GUARD_SYMBOLS
+                # slots ahead of the aimed one end a guard before it
+                room = (aim if aim is not None else room_total) - start - GUARD_SYMBOLS
                 # the fastest carrier opens with a slot for every long code, and no layout has two
                 long_taken = any(slot.mcmask & LONG_ENTRIES for slot in layout)
                 candidates = self.fits([e for e in range(7) if not (long_taken and 1 << e & LONG_ENTRIES)], car, room)
+                if not candidates and aim is not None:
+                    start, aim = aim, None
+                    continue
                 if not candidates:
                     break
                 count = min(len(candidates), int(rng.integers(1, 4)))
@@ -144,6 +164,9 @@ class Builder:
             for number in range(superframes):
                 plans[number] += layout
             layouts[car.index] = layout
+            if car.index == self.traffic.small_region and self.traffic.aim_leads:
+                aimed = self.aim_target(layout, periodic[rank + 1:])
+                leads = list(self.traffic.aim_leads)
 
         # headers to crowd, on the slot of the small-region carrier that the fixed layouts already crowd most
         small = [slot for slot in layouts.get(self.traffic.small_region, []) if slot.vno != self.traffic.quota_vno]
@@ -157,6 +180,8 @@ class Builder:
                     load += self.carriers[other.carrier].l0 + self.top.estimate_clocks(self.carriers[other.carrier].l0)
             return load
         targets = []
+        if aimed:
+            small = [aimed]
         if small:
             chosen = max(small, key=crowding)
             targets = [self.header_clock(number, chosen) for number in crowds if number < superframes]
@@ -190,6 +215,18 @@ class Builder:
         for plan in plans:
             plan.sort(key=lambda s: (s.vno, self.due(by_index[s.carrier], s.start), s.carrier))
         return plans
+
+    def aim_target(self, layout, later):
+        """The small-region slot that most of the later fast carriers can aim at, the latest on a tie."""
+        slots = [slot for slot in layout if slot.vno != self.traffic.quota_vno]
+        if not slots:
+            return None
+
+        def reach(slot):
+            heard = self.header_clock(0, slot)
+            return sum(1 for car, lead in zip(later, self.traffic.aim_leads)
+                       if self.aim_start(car, heard, lead) is not None), slot.start
+        return max(slots, key=reach)
 
     def transmit(self, slot):
         """One burst for a slot: mostly good, sometimes absent, off in its header, or for another VNO."""
@@ -403,7 +440,8 @@ class Builder:
 
 NORTH_SEA = dict(rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25], l0s=[64, 32, 96, 64, 48, 96, 32, 64],
                  esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=120, quota_vno=2, stall_vno=3,
-                 error_vno=1, toggle_vno=4, small_region=1, region_margin=2, disabled=(7, 6, 5))
+                 error_vno=1, toggle_vno=4, small_region=1, region_margin=2, disabled=(7, 6, 5),
+                 aim_leads=(200, 150, 100))
 MONSOON = dict(rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25], l0s=[32, 64, 96, 48, 64, 32, 96, 64],
                esnos=[20, 16, 20, 20, 18, 20, 20, 16], superframe_symbols=100, quota_vno=0, stall_vno=4,
                error_vno=2, toggle_vno=1, small_region=0, region_margin=54, disabled=(6, 4, 3), axi_ready=50)
