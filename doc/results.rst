@@ -318,10 +318,10 @@ Other figures
      - 580 clocks (budget 600). Replay wait at most 193 clocks, queue peak 193 of 256.
    * - Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers
      - ``COVERAGE=0 scripts/run_top.sh random_north_sea`` and ``random_monsoon``
-     - 190 and 185 bursts, 144 and 130 bit-exact records, and every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 5 and 9, carrier disabled 1 and 1, overrun 5 and 6, header error 10 and 15, header mismatch 8 and 6, quota 6 and 3, bus error 1 and 1, none flushed or in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), and 3 and 4 bursts overrun after admission. Longest decoder wait 749 and 60 clocks.
+     - 212 and 185 bursts, 140 and 130 bit-exact records, and every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 9 and 9, carrier disabled 1 and 1, overrun 21 and 6, header error 15 and 15, header mismatch 11 and 6, quota 3 and 3, flushed 1 and 0, bus error 1 and 1, none in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), and 19 and 4 bursts overrun after admission. Longest decoder wait 746 and 60 clocks. The ``random_north_sea`` figures are of the aimed headers below, on the RTL of ``5837981``.
    * - Random traffic with a crowded header in every superframe and carrier disables two superframes apart
      - ``make test`` (``top random_gale``, ``top random_squall``)
-     - 195 and 188 bursts, 145 and 125 bit-exact records, and every other burst ends in an allowed drop (6 and 7 overruns after admission, 1 and 2 flushed). Longest decoder wait 271 and 133 clocks. These two seeds found DR-54 and DR-55 (Design review).
+     - 211 and 188 bursts, 148 and 125 bit-exact records, and every other burst ends in an allowed drop (16 and 7 overruns after admission, 1 and 2 flushed). Longest decoder wait 745 and 133 clocks. These two seeds found DR-54 and DR-55 (Design review).
 
 Tests
 -----
@@ -356,7 +356,8 @@ The random scenarios check timing-dependent outcomes with some margins:
 * The decoder wait is measured only while a VNO is surely eligible.
 * MODCOD rewrites are kept 9,000 clocks from headers of their entry.
 * A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know.
-* The model gives the overruns after admission as possible, not sure, and ``random_north_sea`` sits exactly at the minimum of 3 that its check requires, so a small timing change in the design could fail it.
+* In ``random_north_sea`` and ``random_gale`` the three fast carriers built after the small-region carrier each place one header 100 to 220 clocks ahead of one of its slots, so the model gives that slot's overrun after admission as sure whenever the three aimed bursts are on air (16 and 17 bursts of the last phase). The runs show 19 and 16 overruns after admission against the minimum of 3. ``random_monsoon`` and ``random_squall`` have no aimed headers, and there the model gives almost every overrun after admission as possible, not sure (1 sure in ``random_monsoon``), with 4 and 7 in the runs.
+* Every random scenario disables its three slow carriers once each, so exactly 3 bursts end by a carrier disable and exactly 1 of them before its PRE run, which is the minimum of its check. These counts are fixed by construction, not by timing.
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.
 DROP is swept on 'no detect' drops only, whose clock ``irq_drop_sweep`` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons.
