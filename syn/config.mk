@@ -146,14 +146,15 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0.2)
 # HOLD REPAIR
 # A small design around an SRAM macro reaches the buffer limit of repair_timing (a fifth of the
 # instances) before the macro data inputs, which need 0.65 ns of hold, reach the margin, and the
-# flow stops (det_sym at 270 buffers with +0.07 ns, out at 7,438 with +0.10 ns). These runs repair
+# flow stops (det_sym at 270 buffers with +0.07 ns, det_winq at 1,725 with +0.17 ns, out at 7,438 with +0.10 ns). These runs repair
 # to a small margin in the flow's own steps, and syn/hold_repair.tcl runs one more hold repair
 # after the clock tree, to a wider margin under a higher buffer limit. hdr met hold with the 0.2 ns
 # margin on global-route wires and missed it by 0.10 ns on three inputs of its soft-bit macro after
 # detailed routing, and its flow repair to 0.35 ns stopped at the buffer limit, so it keeps the
 # flow's margin and takes the wider one from the same hook.
-HOLD_HOOK_UNITS = det_sym out hdr
+HOLD_HOOK_UNITS = det_sym out hdr det_winq
 HOLD_MARGIN_det_sym = 0.05
+HOLD_MARGIN_det_winq = 0.05
 HOLD_MARGIN_out = 0.05
 export HOLD_HOOK_MARGIN = 0.35
 export HOLD_HOOK_BUFFER_PERCENT = 60
