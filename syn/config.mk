@@ -19,7 +19,7 @@ export VERILOG_DEFINES = -D DBD_SRAM_MACROS $(LAYOUT_DEFINES_$(UNIT))
 # DBD_LAYOUT_ macros), and LAYOUT_LIST_<sub-unit> names the unit file list that holds a sub-unit
 # laid out alone (make pnr UNIT=<sub-unit>). The layout notes give each choice and its reason.
 # LAYOUT_UNITS lists the runs of the README table (make pnr_report).
-LAYOUT_UNITS = hdr btp ddc mf_farrow mf_rrc det_regs det_ctx dmp_stage
+LAYOUT_UNITS = hdr btp ddc mf_farrow mf_rrc mf_ctl det_regs det_ctx det_sym det_winq det_gardner det_samp det_buf det_interp det_acq det_metric det_taps dmp_stage dmp_proj dmp_metric dmp_demap lre_derot lre_weigh lre_phase lre_ctrl lre_buf lre_corr trk_store trk_est trk_rd_sched trk_rd_burst trk_rd_hdr trk_rd_req trk_rot trk_wr sch ldpc out
 
 # lre and trk: their shared engines alone are past 40,000 cells, so their parts are laid out one
 # by one. The CORDIC at the top of trk is the same module as the one inside trk_est, and

@@ -125,13 +125,13 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 | det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
 | det_ctx | full | 19500 | 0.351 | 0 | 0 | 1.341 | 0.324 | 5.707 | 0.135 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
+| det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 <!-- pnr table end -->
 
 ## Known issues
 
 - Layout: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on three pins of its soft-bit SRAM (`make pnr`): the flow repairs hold only before detailed routing.
 - Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`): hold repair hits the flow's buffer limit first.
-- Layout: det_sym stops in clock-tree synthesis at +0.07 ns hold against the 0.2 ns margin (`make pnr`): hold repair hits the flow's buffer limit first.
 - Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis (`make pnr`): global routing stopped with GRT-0183 in the reroute after repair.
 - Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of the revision before, whose 32-descriptor build was not legal.
 - Layout: mf_ctl, det_gardner and det_winq have no result (`make pnr`), because they were still running when the table was written.
