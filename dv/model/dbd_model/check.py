@@ -525,6 +525,8 @@ class Checker:
         good_count = {}
         self.good = []
         self.failed = []
+        errors = [(record['vno'], record['epoch'], burst['resp_clock']) for record in found
+                  for burst in record['bursts'] if burst['resp']]
         for record in found:
             v, epoch = record['vno'], record['epoch']
             words = [word for burst in record['bursts'] for word in burst['data']]
@@ -534,15 +536,21 @@ class Checker:
                 continue
             length = 64 + ((words[3] >> 32) & 0xFFFF)
             responses = [burst['resp'] for burst in record['bursts']]
-            if len(words) * 8 < length or None in responses:
+
+            # an error response halts the ring, and a record in progress stops after the burst being built
+            halts = [clock for vno, number, clock in errors
+                     if vno == v and number == epoch and clock >= record['clock']]
+            late = [burst for burst in record['bursts'] if halts and burst['clock'] > min(halts)]
+            abandoned = len(words) * 8 < length and bool(halts) and len(late) <= 1
+            if (len(words) * 8 < length and not abandoned) or None in responses:
                 if epoch == len(self.starts) - 1:
                     self.fail('VNO %d record at position %d incomplete (%d of %d bytes, responses %s)' % (
                         v, record['position'], 8 * len(words), length, responses))
                 continue
-            if len(words) != (length + 7) // 8:
+            if len(words) != (length + 7) // 8 and not abandoned:
                 self.fail('VNO %d record at position %d: %d words for %d bytes' % (
                     v, record['position'], len(words), length))
-            good = all(resp == 0 for resp in responses)
+            good = all(resp == 0 for resp in responses) and not abandoned
             record['good'] = good
             record['end'] = max(burst['resp_clock'] for burst in record['bursts'])
             meta = records.parse(b''.join(word.to_bytes(8, 'little') for word in words))
@@ -563,7 +571,7 @@ class Checker:
                 self.fail('%s: %s written, the model allows %s' % (name, 'record' if good else 'errored record',
                                                                    entry['allowed']))
             expected = [int(word, 16) for word in entry.get('beats', [])]
-            if len(expected) != len(words):
+            if len(expected) != len(words) and not (abandoned and len(words) < len(expected)):
                 self.fail('%s: %d words, model %d' % (name, len(words), len(expected)))
             for w, (seen_word, model_word) in enumerate(zip(words, expected)):
                 mask = self.mask[w] if w < 8 else (1 << 64) - 1
