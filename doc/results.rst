@@ -318,10 +318,10 @@ Other figures
      - 580 clocks (budget 600). Replay wait at most 193 clocks, queue peak 193 of 256.
    * - Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers
      - ``COVERAGE=0 scripts/run_top.sh random_north_sea`` and ``random_monsoon``
-     - 212 and 185 bursts, 140 and 130 bit-exact records, and every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 9 and 9, carrier disabled 1 and 1, overrun 21 and 6, header error 15 and 15, header mismatch 11 and 6, quota 3 and 3, flushed 1 and 0, bus error 1 and 1, none in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), and 19 and 4 bursts overrun after admission. Longest decoder wait 746 and 60 clocks. The ``random_north_sea`` figures are of the aimed headers below, on the RTL of ``5837981``.
+     - 212 and 185 bursts, 140 and 120 bit-exact records, and every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 9 and 4, carrier disabled 1 and 1, overrun 21 and 18, header error 15 and 17, header mismatch 11 and 9, quota 3 and 4, flushed 1 and 0, bus error 1 and 1, none in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), and 19 and 16 bursts overrun after admission. Longest decoder wait 746 and 89 clocks. The figures are of the aimed headers below, on the RTL of ``5837981``.
    * - Random traffic with a crowded header in every superframe and carrier disables two superframes apart
      - ``make test`` (``top random_gale``, ``top random_squall``)
-     - 211 and 188 bursts, 148 and 125 bit-exact records, and every other burst ends in an allowed drop (16 and 7 overruns after admission, 1 and 2 flushed). Longest decoder wait 745 and 133 clocks. These two seeds found DR-54 and DR-55 (Design review).
+     - 211 and 188 bursts, 148 and 122 bit-exact records, and every other burst ends in an allowed drop (16 and 15 overruns after admission, 1 and 0 flushed). Longest decoder wait 745 and 10 clocks. These two seeds found DR-54 and DR-55 (Design review), before their headers were aimed.
 
 Tests
 -----
@@ -336,6 +336,7 @@ A ship-motion channel (Doppler ramp and oscillator phase noise at 14 GHz) runs i
 Timing-dependent outcomes are checked in a checking mode.
 The model gives each burst a set of allowed outcomes, and the run is checked afterwards from logs of the AXI port, interrupts, APB accesses and scheduler buses.
 The check covers bit-exact records, the single end of each burst, statistics, quotas, the DRR wait bound, refused code writes and AXI stop.
+A record cut short by an error response of its VNO, with at most the burst being built addressed after that response, is checked as a 'bus error' record on the words it has.
 Scenarios can run any number of superframes.
 
 Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq.py``) cover the following:
@@ -356,7 +357,8 @@ The random scenarios check timing-dependent outcomes with some margins:
 * The decoder wait is measured only while a VNO is surely eligible.
 * MODCOD rewrites are kept 9,000 clocks from headers of their entry.
 * A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know.
-* In ``random_north_sea`` and ``random_gale`` the three fast carriers built after the small-region carrier each place one header 100 to 220 clocks ahead of one of its slots, so the model gives that slot's overrun after admission as sure whenever the three aimed bursts are on air (16 and 17 bursts of the last phase). The runs show 19 and 16 overruns after admission against the minimum of 3. ``random_monsoon`` and ``random_squall`` have no aimed headers, and there the model gives almost every overrun after admission as possible, not sure (1 sure in ``random_monsoon``), with 4 and 7 in the runs.
+* The fast carriers built after the small-region carrier each place one header 100 to 220 clocks ahead of one of its slots, three carriers in ``random_north_sea`` and ``random_gale`` and two in ``random_monsoon`` and ``random_squall``. The model then gives that slot's overrun after admission as sure whenever the aimed bursts are on air (16, 17, 16 and 15 bursts of the last phase), and the runs show 19, 16, 16 and 15 overruns after admission against the minimum of 3.
+* In ``random_monsoon`` and ``random_squall`` the small-region carrier (16 Msym/s) is built first, so its long-code slot is placed last and the two aiming carriers reach a short slot ahead of it. Carrier 1 uses L0 = 96, because with L0 = 64 the estimates queued ahead of the aimed header end about 130 clocks too early for its region, which is 54 words above the floor. With L0 = 64 a region 30 words above the floor also makes the aimed overrun sure, but in a run it made 80 bursts overrun after admission and left 53 records, so the region stays at 54 words.
 * Every random scenario disables its three slow carriers once each, so exactly 3 bursts end by a carrier disable and exactly 1 of them before its PRE run, which is the minimum of its check. These counts are fixed by construction, not by timing.
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.

@@ -141,11 +141,18 @@ class Builder:
             room_total = int(self.period / car.clocks_per_symbol)
             aim = self.aim_start(car, self.header_clock(0, aimed), leads.pop(0)) if aimed and leads else None
             start, layout = 8, []
+            long_at = 8 if rank == 0 else None
+            if rank == 0 and car.index == self.traffic.small_region and self.traffic.aim_leads:
+                # the long slot goes last, so the carriers that aim can reach the short slots ahead of it
+                longest = max(burst_length(START_MODCODS[e], car.l0) for e in
+                              self.fits([e for e in range(7) if 1 << e & LONG_ENTRIES], car, room_total)) + 4
+                if self.due(car, room_total - GUARD_SYMBOLS - longest) < self.period - ISSUE_MARGIN:
+                    long_at = aim = room_total - GUARD_SYMBOLS - longest
             while self.due(car, start) < self.period - ISSUE_MARGIN:
                 # slots ahead of the aimed one end a guard before it
                 room = (aim if aim is not None else room_total) - start - GUARD_SYMBOLS
-                # the fastest carrier opens with a slot for every long code, and no layout has two
-                long_taken = any(slot.mcmask & LONG_ENTRIES for slot in layout)
+                # the fastest carrier has one slot for every long code, and no layout has two
+                long_taken = start < (long_at or 0) or any(slot.mcmask & LONG_ENTRIES for slot in layout)
                 candidates = self.fits([e for e in range(7) if not (long_taken and 1 << e & LONG_ENTRIES)], car, room)
                 if not candidates and aim is not None:
                     start, aim = aim, None
@@ -154,7 +161,7 @@ class Builder:
                     break
                 count = min(len(candidates), int(rng.integers(1, 4)))
                 entries = sorted(int(e) for e in rng.choice(candidates, size=count, replace=False))
-                if rank == 0 and not layout:
+                if start == long_at:
                     entries = self.fits([e for e in range(7) if 1 << e & LONG_ENTRIES], car, room) or entries
                 length = max(burst_length(START_MODCODS[e], car.l0) for e in entries) + 4
                 layout.append(gen.Slot(car.index, FIXED_VNOS[owner % len(FIXED_VNOS)], start, length,
@@ -193,7 +200,10 @@ class Builder:
             while True:
                 for target in targets:
                     begin = target - float(rng.uniform(*CROWD_LEAD)) - lead
-                    if clock <= begin <= clock + CROWD_WAIT * self.period:
+                    # a crowd that this carrier could join only with a window issued too late is left out
+                    late = self.due(car, int(round(begin % self.period / car.clocks_per_symbol))) > \
+                        self.period - ISSUE_MARGIN
+                    if clock <= begin <= clock + CROWD_WAIT * self.period and not late:
                         clock = begin
                         break
                 number = int(clock // self.period)
@@ -217,8 +227,11 @@ class Builder:
         return plans
 
     def aim_target(self, layout, later):
-        """The small-region slot that most of the later fast carriers can aim at, the latest on a tie."""
-        slots = [slot for slot in layout if slot.vno != self.traffic.quota_vno]
+        """The small-region slot that most of the later fast carriers can aim at, the latest on a tie.
+
+        A long-code slot is never the target, because it may be the only one in the scenario.
+        """
+        slots = [slot for slot in layout if slot.vno != self.traffic.quota_vno and not slot.mcmask & LONG_ENTRIES]
         if not slots:
             return None
 
@@ -442,9 +455,10 @@ NORTH_SEA = dict(rates=[8, 6, 4, 2, 2, 1, 0.5, 0.25], l0s=[64, 32, 96, 64, 48, 9
                  esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=120, quota_vno=2, stall_vno=3,
                  error_vno=1, toggle_vno=4, small_region=1, region_margin=2, disabled=(7, 6, 5),
                  aim_leads=(200, 150, 100))
-MONSOON = dict(rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25], l0s=[32, 64, 96, 48, 64, 32, 96, 64],
+MONSOON = dict(rates=[16, 3, 2, 1, 1, 0.5, 0.25, 0.25], l0s=[32, 96, 96, 48, 64, 32, 96, 64],
                esnos=[20, 16, 20, 20, 18, 20, 20, 16], superframe_symbols=100, quota_vno=0, stall_vno=4,
-               error_vno=2, toggle_vno=1, small_region=0, region_margin=54, disabled=(6, 4, 3), axi_ready=50)
+               error_vno=2, toggle_vno=1, small_region=0, region_margin=54, disabled=(6, 4, 3), axi_ready=50,
+               aim_leads=(150, 100))
 CROWDED = dict(crowds=tuple(range(2, 19)), disable_from=12, disable_step=2)
 
 

@@ -159,7 +159,6 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 - Formal: the codeword exit proof is bounded at 17 clocks, because its k-induction needs invariants not yet written.
 - Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved.
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
-- Test margin: `random_monsoon` has 4 overruns after admission against the minimum of 3, because its model makes only 1 of them sure.
 - Test gap: a carrier enabled again carries no slot for the rest of the phase, because the model does not know when its new epoch starts.
 - Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too.
 - Test gap: the interrupt sweeps take the set clock from the `irq` port, so they rest on the specified one-clock delay.
