@@ -284,7 +284,7 @@ A row whose test is not written yet says so and is also in the known-issues list
      - A CAR_CTRL write that disables a carrier in the clock a window refill of that carrier is chosen. The sample buffer checked the refill after the carrier's written-word count had restarted, so the word looked not yet written and the request got neither a grant nor an overrun. The window kept the word pending, and after the next enable every burst of the carrier stayed in Collect until reset (``random_squall``, clock 860,825, ``a_fill_settles``).
      - serious
      - The buffer answers a refill of a disabled carrier as an overrun. The context already puts the disable first, so the burst ends as 'carrier disabled' in Collect and with END ABORT in its payload, and the pending word is released.
-     - det unit seed ``disable_in_collect`` (fails before the fix); top-level ``random_squall``; checker property ``a_fill_settles``
+     - det unit seed ``disable_in_collect`` (fails before the fix); checker property ``a_fill_settles``. The top-level ``random_squall`` found it, and its stimulus has since changed, so it no longer replays that clock
    * - DR-55
      - A good release emptied its record slot in out one clock before RING_PROD counted it. A record of the same VNO numbered in that clock got RING_PROD plus the occupied slots, one too low, so it was written into the ring entry and with the SEQ of the record just released, overwriting it, and was later released against an entry it had not written. In ``random_gale`` the two records of VNO 3 held by a response stall were released in consecutive clocks with a third queued, and ``a_good_written`` failed at clock 563,258.
      - serious
