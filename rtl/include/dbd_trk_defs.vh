@@ -37,6 +37,7 @@ localparam TRK_C_W          = 25;    // one part of a block sum
 localparam TRK_PRE_E_W      = 30;
 localparam TRK_PIL_E_W      = 26;
 localparam TRK_PRE_N_W      = 7;
+localparam TRK_PRE_LEAD_W   = $clog2(TRK_PRE_N_W);  // leading-one position of a preamble count
 localparam TRK_CORDIC_W     = 28;
 localparam TRK_CORDIC_ITER  = 15;
 localparam TRK_MAG_W        = 26;    // raw CORDIC magnitude
@@ -48,6 +49,8 @@ localparam TRK_MSUM_W       = 27;
 localparam TRK_QSUM_W       = 44;    // block powers and energy term, with the CORDIC gain squared
 localparam TRK_KSUM_W       = 7;     // blocks
 localparam TRK_RECIP_W      = 18;
+localparam TRK_RECIP_AW     = TRK_PRE_N_W - 1;      // RC[f], f = 64 to 127
+localparam TRK_HDR_E_W      = 29;    // header energy sum
 localparam TRK_PSUM_W       = 32;
 localparam TRK_NSUM_W       = 9;
 localparam TRK_MC_W         = 27;    // magnitude sum without CORDIC gain

@@ -64,7 +64,6 @@ module dbd_trk_rd (
   localparam PILOT_W = TRK_PHASE_W + TRK_PIL_MAG_W + TRK_PIL_E_W;
   localparam RESULT_W = 32 + DBD_MC_W + TRK_MAG_W + TRK_PRE_E_W + TRK_PRE_N_W;
   localparam STEP_W = 7;
-  localparam HDR_E_W = 29;
 
   input wire clk;
   input wire rst_n;
@@ -222,7 +221,7 @@ module dbd_trk_rd (
   wire [TRK_PRE_N_W-1:0] job_pre_count;
   wire [TRK_C_W-1:0] hdr_x_total;
   wire [TRK_C_W-1:0] hdr_y_total;
-  wire [HDR_E_W-1:0] hdr_e_total;
+  wire [TRK_HDR_E_W-1:0] hdr_e_total;
 
   dbd_trk_rd_hdr u_hdr (
       .clk(clk),

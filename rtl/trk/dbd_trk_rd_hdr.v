@@ -22,11 +22,10 @@ module dbd_trk_rd_hdr (
 
   localparam RESULT_W = 32 + DBD_MC_W + TRK_MAG_W + TRK_PRE_E_W + TRK_PRE_N_W;
   localparam STEP_W = 7;
-  localparam HDR_E_W = 29;
   localparam C_LO_W = (TRK_C_W + 1) / 2;
   localparam C_HI_W = TRK_C_W - C_LO_W;
-  localparam HE_LO_W = HDR_E_W / 2;
-  localparam HE_HI_W = HDR_E_W - HE_LO_W;
+  localparam HE_LO_W = TRK_HDR_E_W / 2;
+  localparam HE_HI_W = TRK_HDR_E_W - HE_LO_W;
 
   input wire clk;
   input wire rst_n;
@@ -42,7 +41,7 @@ module dbd_trk_rd_hdr (
   output reg [TRK_PRE_N_W-1:0] job_pre_count;
   output wire [TRK_C_W-1:0] hdr_x_total;
   output wire [TRK_C_W-1:0] hdr_y_total;
-  output wire [HDR_E_W-1:0] hdr_e_total;
+  output wire [TRK_HDR_E_W-1:0] hdr_e_total;
 
   // FIELDS OF THE HEADER JOB
   reg [31:0] job_bits;
@@ -168,7 +167,7 @@ module dbd_trk_rd_hdr (
   // carry, in stage h3. Sums are kept as bit patterns.
   wire [TRK_C_W-1:0] hdr_term_x = {{(TRK_C_W - TRK_Z_W) {h2_zi[TRK_Z_W-1]}}, h2_zi};
   wire [TRK_C_W-1:0] hdr_term_y = {{(TRK_C_W - TRK_Z_W) {h2_zq[TRK_Z_W-1]}}, h2_zq};
-  wire [HDR_E_W-1:0] hdr_term_e_wide = {{(HDR_E_W - TRK_E1_W) {1'b0}}, hdr_term_e};
+  wire [TRK_HDR_E_W-1:0] hdr_term_e_wide = {{(TRK_HDR_E_W - TRK_E1_W) {1'b0}}, hdr_term_e};
   reg [C_LO_W-1:0] hdr_x_lo;
   reg [C_LO_W-1:0] hdr_y_lo;
   reg [HE_LO_W-1:0] hdr_e_lo;
@@ -215,7 +214,7 @@ module dbd_trk_rd_hdr (
     {h3_e_carry, h3_e_lo} <= hdr_e_lo_next;
     h3_x_term <= hdr_term_x[TRK_C_W-1:C_LO_W];
     h3_y_term <= hdr_term_y[TRK_C_W-1:C_LO_W];
-    h3_e_term <= hdr_term_e_wide[HDR_E_W-1:HE_LO_W];
+    h3_e_term <= hdr_term_e_wide[TRK_HDR_E_W-1:HE_LO_W];
   end
 
   reg [C_HI_W-1:0] hdr_x_hi;

@@ -36,11 +36,13 @@ module dbd_trk_rd_req (
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
 
-  localparam HDR_E_W = 29;
   localparam [TRK_NSUM_W-1:0] NSUM_HDR = DBD_HDR_SYMS;
   localparam [TRK_KSUM_W-1:0] KSUM_HDR = 2;
   localparam SQ_W = 2 * (TRK_MAG_W + 1);
   localparam POWER_PROD_W = SQ_W + TRK_RECIP_W + 1;
+  localparam [TRK_PRE_LEAD_W-1:0] LEAD_TOP = TRK_PRE_N_W - 1;
+  localparam POWER_SHIFT_W = $clog2(TRK_RECIP_W + TRK_PRE_N_W - 1);
+  localparam [POWER_SHIFT_W-1:0] POWER_SHIFT = TRK_RECIP_W - 1;  // RC[64] = 2^17
 
   input wire clk;
   input wire rst_n;
@@ -55,7 +57,7 @@ module dbd_trk_rd_req (
   input wire [TRK_PRE_N_W-1:0] job_pre_count;
   input wire [TRK_C_W-1:0] hdr_x_total;
   input wire [TRK_C_W-1:0] hdr_y_total;
-  input wire [HDR_E_W-1:0] hdr_e_total;
+  input wire [TRK_HDR_E_W-1:0] hdr_e_total;
   input wire [DBD_NCAR*TRK_QSUM_W-1:0] burst_qsum;
   input wire [DBD_NCAR*TRK_PSUM_W-1:0] burst_psum;
   input wire [DBD_NCAR*TRK_NSUM_W-1:0] burst_nsum;
@@ -95,21 +97,21 @@ module dbd_trk_rd_req (
   // PREAMBLE BLOCK POWER
   // The chain runs freely on the header job's preamble fields, which hold from the job's first
   // step, so its result has settled long before the job's last step.
-  reg [2:0] pre_lead;
+  reg [TRK_PRE_LEAD_W-1:0] pre_lead;
   integer b;
 
   always @(*) begin
-    pre_lead = 3'd0;
+    pre_lead = {TRK_PRE_LEAD_W{1'b0}};
     for (b = 1; b < TRK_PRE_N_W; b = b + 1) begin
       if (job_pre_count[b]) begin
-        pre_lead = b[2:0];
+        pre_lead = b[TRK_PRE_LEAD_W-1:0];
       end
     end
   end
 
-  wire [TRK_PRE_N_W-1:0] pre_norm = job_pre_count << (3'd6 - pre_lead);
-  reg [5:0] recip_index;
-  reg [2:0] lead_q[1:4];
+  wire [TRK_PRE_N_W-1:0] pre_norm = job_pre_count << (LEAD_TOP - pre_lead);
+  reg [TRK_RECIP_AW-1:0] recip_index;
+  reg [TRK_PRE_LEAD_W-1:0] lead_q[1:4];
   integer stage;
   wire [TRK_RECIP_W-1:0] recip_value;
   reg [TRK_RECIP_W-1:0] recip_q;
@@ -120,7 +122,7 @@ module dbd_trk_rd_req (
   );
 
   always @(posedge clk) begin
-    recip_index <= pre_norm[5:0];
+    recip_index <= pre_norm[TRK_RECIP_AW-1:0];
     recip_q <= recip_value;
     lead_q[1] <= pre_lead;
     for (stage = 2; stage <= 4; stage = stage + 1) begin
@@ -151,8 +153,9 @@ module dbd_trk_rd_req (
       .product(pre_product)
   );
 
-  wire [POWER_PROD_W-1:0] pre_shifted = $unsigned(pre_product) >> (5'd17 + {2'd0, lead_q[4]});
-  reg  [  TRK_QSUM_W-1:0] pre_power;
+  wire [POWER_SHIFT_W-1:0] lead_wide = {{(POWER_SHIFT_W - TRK_PRE_LEAD_W) {1'b0}}, lead_q[4]};
+  wire [POWER_PROD_W-1:0] pre_shifted = $unsigned(pre_product) >> (POWER_SHIFT + lead_wide);
+  reg [TRK_QSUM_W-1:0] pre_power;
 
   always @(posedge clk) begin
     pre_power <= pre_shifted[TRK_QSUM_W-1:0];
@@ -224,7 +227,7 @@ module dbd_trk_rd_req (
       est_in_msum <= {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, finish_pre_mag};
       est_in_qsum <= finish_pre_power;
       est_in_psum <= {{(TRK_PSUM_W - TRK_PRE_E_W) {1'b0}}, finish_pre_energy} +
-          {{(TRK_PSUM_W - HDR_E_W) {1'b0}}, hdr_e_total};
+          {{(TRK_PSUM_W - TRK_HDR_E_W) {1'b0}}, hdr_e_total};
       est_in_nsum <= {{(TRK_NSUM_W - TRK_PRE_N_W) {1'b0}}, finish_pre_count} + NSUM_HDR;
       est_in_ksum <= KSUM_HDR;
     end else begin
