@@ -182,22 +182,20 @@ module dbd_trk (
   wire [DBD_CAR_W-1:0] est_in_car;
   wire signed [TRK_C_W-1:0] est_in_x;
   wire signed [TRK_C_W-1:0] est_in_y;
-  wire [TRK_MSUM_W-1:0] est_in_msum;
-  wire [TRK_QSUM_W-1:0] est_in_qsum;
-  wire [TRK_PSUM_W-1:0] est_in_psum;
-  wire [TRK_NSUM_W-1:0] est_in_nsum;
-  wire [TRK_KSUM_W-1:0] est_in_ksum;
-  wire [DBD_MC_W-1:0] est_in_mc;
   wire [DBD_END_W-1:0] est_in_code;
   wire est_in_none;
+  wire est_late_hdr;
+  wire [DBD_CAR_W-1:0] est_late_car;
+  wire [TRK_MSUM_W-1:0] est_late_msum;
+  wire [TRK_QSUM_W-1:0] est_late_qsum;
+  wire [TRK_PSUM_W-1:0] est_late_psum;
+  wire [TRK_NSUM_W-1:0] est_late_nsum;
+  wire [TRK_KSUM_W-1:0] est_late_ksum;
   wire [TRK_PHASE_W-1:0] est_out_phase;
   wire [TRK_GAIN_W-1:0] est_out_gain;
   wire [TRK_SHIFT_W-1:0] est_out_shift;
   wire [DBD_SCALE_W-1:0] est_out_scale;
   wire [TRK_QSUM_W-1:0] est_out_qsum;
-  wire [TRK_PSUM_W-1:0] est_out_psum;
-  wire [TRK_NSUM_W-1:0] est_out_nsum;
-  wire [DBD_MC_W-1:0] est_out_mc;
   wire rot_valid;
   wire [DBD_CAR_W-1:0] rot_car;
   wire [5:0] rot_index;
@@ -237,14 +235,15 @@ module dbd_trk (
       .est_in_car(est_in_car),
       .est_in_x(est_in_x),
       .est_in_y(est_in_y),
-      .est_in_msum(est_in_msum),
-      .est_in_qsum(est_in_qsum),
-      .est_in_psum(est_in_psum),
-      .est_in_nsum(est_in_nsum),
-      .est_in_ksum(est_in_ksum),
-      .est_in_mc(est_in_mc),
       .est_in_code(est_in_code),
       .est_in_none(est_in_none),
+      .est_late_hdr(est_late_hdr),
+      .est_late_car(est_late_car),
+      .est_late_msum(est_late_msum),
+      .est_late_qsum(est_late_qsum),
+      .est_late_psum(est_late_psum),
+      .est_late_nsum(est_late_nsum),
+      .est_late_ksum(est_late_ksum),
       .est_out_valid(est_out_valid),
       .est_out_hdr(est_out_hdr),
       .est_out_car(est_out_car),
@@ -253,9 +252,6 @@ module dbd_trk (
       .est_out_shift(est_out_shift),
       .est_out_scale(est_out_scale),
       .est_out_qsum(est_out_qsum),
-      .est_out_psum(est_out_psum),
-      .est_out_nsum(est_out_nsum),
-      .est_out_mc(est_out_mc),
       .rot_valid(rot_valid),
       .rot_car(rot_car),
       .rot_index(rot_index),
@@ -282,14 +278,15 @@ module dbd_trk (
       .est_in_car(est_in_car),
       .est_in_x($unsigned(est_in_x)),
       .est_in_y($unsigned(est_in_y)),
-      .est_in_msum(est_in_msum),
-      .est_in_qsum(est_in_qsum),
-      .est_in_psum(est_in_psum),
-      .est_in_nsum(est_in_nsum),
-      .est_in_ksum(est_in_ksum),
-      .est_in_mc(est_in_mc),
       .est_in_code(est_in_code),
       .est_in_none(est_in_none),
+      .est_late_hdr(est_late_hdr),
+      .est_late_car(est_late_car),
+      .est_late_msum(est_late_msum),
+      .est_late_qsum(est_late_qsum),
+      .est_late_psum(est_late_psum),
+      .est_late_nsum(est_late_nsum),
+      .est_late_ksum(est_late_ksum),
       .est_out_valid(est_out_valid),
       .est_out_hdr(est_out_hdr),
       .est_out_car(est_out_car),
@@ -299,9 +296,6 @@ module dbd_trk (
       .est_out_scale(est_out_scale),
       .est_out_esno(est_out_esno),
       .est_out_qsum(est_out_qsum),
-      .est_out_psum(est_out_psum),
-      .est_out_nsum(est_out_nsum),
-      .est_out_mc(est_out_mc),
       .est_out_code(est_out_code)
   );
 

@@ -7,14 +7,15 @@ module dbd_trk_est (
     est_in_car,
     est_in_x,
     est_in_y,
-    est_in_msum,
-    est_in_qsum,
-    est_in_psum,
-    est_in_nsum,
-    est_in_ksum,
-    est_in_mc,
     est_in_code,
     est_in_none,
+    est_late_hdr,
+    est_late_car,
+    est_late_msum,
+    est_late_qsum,
+    est_late_psum,
+    est_late_nsum,
+    est_late_ksum,
     est_out_valid,
     est_out_hdr,
     est_out_car,
@@ -24,18 +25,13 @@ module dbd_trk_est (
     est_out_scale,
     est_out_esno,
     est_out_qsum,
-    est_out_psum,
-    est_out_nsum,
-    est_out_mc,
     est_out_code
 );
 
   `include "dbd_defs.vh"
   `include "dbd_trk_defs.vh"
 
-  localparam EARLY_W = TRK_MSUM_W + TRK_QSUM_W + TRK_KSUM_W;
-  localparam FIELD_W = 1 + DBD_CAR_W + TRK_PSUM_W + TRK_NSUM_W + DBD_MC_W + DBD_END_W + 1 + TRK_PHASE_W;
-  localparam TAG_W = EARLY_W + FIELD_W - TRK_PHASE_W;
+  localparam TAG_W = 1 + DBD_CAR_W + DBD_END_W + 1;
   localparam MC_PROD_W = TRK_MSUM_W + 1 + 17;
   localparam TK_PROD_W = TRK_PSUM_W + 1 + 20;
   localparam HSQ_W = 2 * (TRK_MAG_W + 1);
@@ -51,26 +47,24 @@ module dbd_trk_est (
   input wire [DBD_CAR_W-1:0] est_in_car;
   input wire [TRK_C_W-1:0] est_in_x;
   input wire [TRK_C_W-1:0] est_in_y;
-  input wire [TRK_MSUM_W-1:0] est_in_msum;
-  input wire [TRK_QSUM_W-1:0] est_in_qsum;
-  input wire [TRK_PSUM_W-1:0] est_in_psum;
-  input wire [TRK_NSUM_W-1:0] est_in_nsum;
-  input wire [TRK_KSUM_W-1:0] est_in_ksum;
-  input wire [DBD_MC_W-1:0] est_in_mc;
   input wire [DBD_END_W-1:0] est_in_code;
   input wire est_in_none;
+  output wire est_late_hdr;
+  output wire [DBD_CAR_W-1:0] est_late_car;
+  input wire [TRK_MSUM_W-1:0] est_late_msum;
+  input wire [TRK_QSUM_W-1:0] est_late_qsum;
+  input wire [TRK_PSUM_W-1:0] est_late_psum;
+  input wire [TRK_NSUM_W-1:0] est_late_nsum;
+  input wire [TRK_KSUM_W-1:0] est_late_ksum;
   output reg est_out_valid;
   output wire est_out_hdr;
   output wire [DBD_CAR_W-1:0] est_out_car;
-  output wire [TRK_PHASE_W-1:0] est_out_phase;
+  output reg [TRK_PHASE_W-1:0] est_out_phase;
   output reg [TRK_GAIN_W-1:0] est_out_gain;
   output reg [TRK_SHIFT_W-1:0] est_out_shift;
   output reg [DBD_SCALE_W-1:0] est_out_scale;
   output reg [DBD_ESNO_W-1:0] est_out_esno;
   output reg [TRK_QSUM_W-1:0] est_out_qsum;
-  output wire [TRK_PSUM_W-1:0] est_out_psum;
-  output wire [TRK_NSUM_W-1:0] est_out_nsum;
-  output wire [DBD_MC_W-1:0] est_out_mc;
   output wire [DBD_END_W-1:0] est_out_code;
 
   // CORDIC
@@ -87,64 +81,49 @@ module dbd_trk_est (
       .in_valid(est_in_valid),
       .in_x(est_in_x),
       .in_y(est_in_y),
-      .in_tag({
-        est_in_msum,
-        est_in_qsum,
-        est_in_ksum,
-        est_in_hdr,
-        est_in_car,
-        est_in_psum,
-        est_in_nsum,
-        est_in_mc,
-        est_in_code,
-        est_in_none
-      }),
+      .in_tag({est_in_hdr, est_in_car, est_in_code, est_in_none}),
       .out_valid(cordic_valid),
       .out_phase(cordic_phase),
       .out_mag(cordic_mag),
       .out_tag(cordic_tag)
   );
 
-  wire [TRK_MSUM_W-1:0] in_msum;
-  wire [TRK_QSUM_W-1:0] in_qsum;
-  wire [TRK_KSUM_W-1:0] in_ksum;
-  wire [FIELD_W-TRK_PHASE_W-1:0] in_field;
+  // REQUEST SUMS
+  // The sums of a request are fetched from the reader in the clock its CORDIC result leaves,
+  // so only the request's own fields ride the CORDIC.
+  assign est_late_hdr = cordic_tag[TAG_W-1];
+  assign est_late_car = cordic_tag[TAG_W-2-:DBD_CAR_W];
 
-  assign {in_msum, in_qsum, in_ksum, in_field} = cordic_tag;
-
-  // FIELD DELAY LINE
-  reg valid_q[1:DEPTH];
-  reg [FIELD_W-1:0] field_q[1:DEPTH];
+  // TAG DELAY LINE
+  reg valid_q[1:DEPTH-1];
+  reg [TAG_W-1:0] tag_q[1:DEPTH];
   integer s;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (s = 1; s <= DEPTH; s = s + 1) begin
+      for (s = 1; s < DEPTH; s = s + 1) begin
         valid_q[s] <= 1'b0;
       end
     end else begin
       valid_q[1] <= cordic_valid;
-      for (s = 2; s <= DEPTH; s = s + 1) begin
+      for (s = 2; s < DEPTH; s = s + 1) begin
         valid_q[s] <= valid_q[s-1];
       end
     end
   end
 
   always @(posedge clk) begin
-    field_q[1] <= {in_field, cordic_phase};
+    tag_q[1] <= cordic_tag;
     for (s = 2; s <= DEPTH; s = s + 1) begin
-      field_q[s] <= field_q[s-1];
+      tag_q[s] <= tag_q[s-1];
     end
   end
-
-  wire [TRK_PSUM_W-1:0] f1_psum = field_q[1][TRK_PHASE_W+DBD_END_W+1+DBD_MC_W+TRK_NSUM_W+:TRK_PSUM_W];
-  wire [TRK_NSUM_W-1:0] f4_nsum = field_q[4][TRK_PHASE_W+DBD_END_W+1+DBD_MC_W+:TRK_NSUM_W];
 
   // MAGNITUDE SUM WITHOUT CORDIC GAIN
   reg [TRK_MSUM_W-1:0] msum1;
 
   always @(posedge clk) begin
-    msum1 <= in_msum + {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, cordic_mag};
+    msum1 <= est_late_msum + {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, cordic_mag};
   end
 
   wire signed [MC_PROD_W-1:0] mc_product;
@@ -167,6 +146,12 @@ module dbd_trk_est (
   end
 
   // BLOCK POWERS AND ENERGY TERM
+  reg [TRK_PSUM_W-1:0] psum1;
+
+  always @(posedge clk) begin
+    psum1 <= est_late_psum;
+  end
+
   wire signed [HSQ_W-1:0] hdr_square;
   wire signed [TK_PROD_W-1:0] tk_product;
 
@@ -185,7 +170,7 @@ module dbd_trk_est (
       .B_W(20)
   ) u_tk (
       .clk(clk),
-      .a($signed({1'b0, f1_psum})),
+      .a($signed({1'b0, psum1})),
       .b(20'sd355444),
       .product(tk_product)
   );
@@ -193,23 +178,35 @@ module dbd_trk_est (
   reg [TRK_QSUM_W-1:0] qbase1;
   reg [TRK_QSUM_W-1:0] qbase2;
   reg [TRK_KSUM_W-1:0] ksum_q[1:4];
-  reg [TRK_QSUM_W-1:0] qsum_q[3:DEPTH-1];
+  reg [TRK_NSUM_W-1:0] nsum_q[1:4];
+  reg [TRK_QSUM_W-1:0] qsum_q[3:4];
   reg [TRK_QSUM_W-1:0] tk4;
   wire [HSQ_W-1:0] hdr_square_bits = $unsigned(hdr_square);
   wire [TK_PROD_W-1:0] tk_rounded = $unsigned(tk_product) + 53'd128;
 
   always @(posedge clk) begin
-    qbase1 <= in_qsum;
+    qbase1 <= est_late_qsum;
     qbase2 <= qbase1;
-    ksum_q[1] <= in_ksum;
+    ksum_q[1] <= est_late_ksum;
+    nsum_q[1] <= est_late_nsum;
     for (s = 2; s <= 4; s = s + 1) begin
       ksum_q[s] <= ksum_q[s-1];
+      nsum_q[s] <= nsum_q[s-1];
     end
     qsum_q[3] <= qbase2 + hdr_square_bits[TRK_QSUM_W+4:5];
-    for (s = 4; s <= DEPTH - 1; s = s + 1) begin
-      qsum_q[s] <= qsum_q[s-1];
-    end
+    qsum_q[4] <= qsum_q[3];
     tk4 <= tk_rounded[TRK_QSUM_W+7:8];
+  end
+
+  // HEADER PHASE AND POWER SUM
+  // Header requests come at least 32 clocks apart, so these hold until the estimate leaves.
+  always @(posedge clk) begin
+    if (cordic_valid && est_late_hdr) begin
+      est_out_phase <= cordic_phase;
+    end
+    if (valid_q[4] && tag_q[4][TAG_W-1]) begin
+      est_out_qsum <= qsum_q[4];
+    end
   end
 
   // SIGNAL AND NOISE TERMS
@@ -222,7 +219,7 @@ module dbd_trk_est (
   ) u_nq (
       .clk(clk),
       .a($signed({1'b0, qsum_q[4]})),
-      .b($signed({1'b0, f4_nsum})),
+      .b($signed({1'b0, nsum_q[4]})),
       .product(nq_product)
   );
 
@@ -268,7 +265,7 @@ module dbd_trk_est (
       .IN_W(TRK_NSUM_W)
   ) u_lg_n (
       .clk(clk),
-      .in_value(f4_nsum),
+      .in_value(nsum_q[4]),
       .out_lg(lg_n)
   );
 
@@ -390,8 +387,7 @@ module dbd_trk_est (
   end
 
   // OUTPUT
-  wire [FIELD_W-1:0] last_field = field_q[DEPTH-1];
-  wire last_none = last_field[TRK_PHASE_W];
+  wire last_none = tag_q[DEPTH-1][0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,7 +401,6 @@ module dbd_trk_est (
     est_out_gain  <= gain12;
     est_out_shift <= shift12;
     est_out_scale <= scale12;
-    est_out_qsum  <= qsum_q[DEPTH-1];
     if (last_none) begin
       est_out_esno <= TRK_ESNO_NONE;
     end else if (esno_db > 32767) begin
@@ -417,14 +412,8 @@ module dbd_trk_est (
     end
   end
 
-  wire [FIELD_W-1:0] out_field = field_q[DEPTH];
-
-  assign est_out_phase = out_field[TRK_PHASE_W-1:0];
-  assign est_out_code = out_field[TRK_PHASE_W+1+:DBD_END_W];
-  assign est_out_mc = out_field[TRK_PHASE_W+1+DBD_END_W+:DBD_MC_W];
-  assign est_out_nsum = out_field[TRK_PHASE_W+1+DBD_END_W+DBD_MC_W+:TRK_NSUM_W];
-  assign est_out_psum = out_field[TRK_PHASE_W+1+DBD_END_W+DBD_MC_W+TRK_NSUM_W+:TRK_PSUM_W];
-  assign est_out_car = out_field[FIELD_W-2-:DBD_CAR_W];
-  assign est_out_hdr = out_field[FIELD_W-1];
+  assign est_out_hdr  = tag_q[DEPTH][TAG_W-1];
+  assign est_out_car  = tag_q[DEPTH][TAG_W-2-:DBD_CAR_W];
+  assign est_out_code = tag_q[DEPTH][1+:DBD_END_W];
 
 endmodule

@@ -22,14 +22,15 @@ module dbd_trk_rd (
     est_in_car,
     est_in_x,
     est_in_y,
-    est_in_msum,
-    est_in_qsum,
-    est_in_psum,
-    est_in_nsum,
-    est_in_ksum,
-    est_in_mc,
     est_in_code,
     est_in_none,
+    est_late_hdr,
+    est_late_car,
+    est_late_msum,
+    est_late_qsum,
+    est_late_psum,
+    est_late_nsum,
+    est_late_ksum,
     est_out_valid,
     est_out_hdr,
     est_out_car,
@@ -38,9 +39,6 @@ module dbd_trk_rd (
     est_out_shift,
     est_out_scale,
     est_out_qsum,
-    est_out_psum,
-    est_out_nsum,
-    est_out_mc,
     rot_valid,
     rot_car,
     rot_index,
@@ -87,14 +85,15 @@ module dbd_trk_rd (
   output wire [DBD_CAR_W-1:0] est_in_car;
   output signed [TRK_C_W-1:0] est_in_x;
   output signed [TRK_C_W-1:0] est_in_y;
-  output wire [TRK_MSUM_W-1:0] est_in_msum;
-  output wire [TRK_QSUM_W-1:0] est_in_qsum;
-  output wire [TRK_PSUM_W-1:0] est_in_psum;
-  output wire [TRK_NSUM_W-1:0] est_in_nsum;
-  output wire [TRK_KSUM_W-1:0] est_in_ksum;
-  output wire [DBD_MC_W-1:0] est_in_mc;
   output wire [DBD_END_W-1:0] est_in_code;
   output wire est_in_none;
+  input wire est_late_hdr;
+  input wire [DBD_CAR_W-1:0] est_late_car;
+  output wire [TRK_MSUM_W-1:0] est_late_msum;
+  output wire [TRK_QSUM_W-1:0] est_late_qsum;
+  output wire [TRK_PSUM_W-1:0] est_late_psum;
+  output wire [TRK_NSUM_W-1:0] est_late_nsum;
+  output wire [TRK_KSUM_W-1:0] est_late_ksum;
   input wire est_out_valid;
   input wire est_out_hdr;
   input wire [DBD_CAR_W-1:0] est_out_car;
@@ -103,9 +102,6 @@ module dbd_trk_rd (
   input wire [TRK_SHIFT_W-1:0] est_out_shift;
   input wire [DBD_SCALE_W-1:0] est_out_scale;
   input wire [TRK_QSUM_W-1:0] est_out_qsum;
-  input wire [TRK_PSUM_W-1:0] est_out_psum;
-  input wire [TRK_NSUM_W-1:0] est_out_nsum;
-  input wire [DBD_MC_W-1:0] est_out_mc;
   output wire rot_valid;
   output wire [DBD_CAR_W-1:0] rot_car;
   output wire [5:0] rot_index;
@@ -173,6 +169,9 @@ module dbd_trk_rd (
   wire [DBD_NCAR*TRK_PSUM_W-1:0] burst_psum;
   wire [DBD_NCAR*TRK_NSUM_W-1:0] burst_nsum;
   wire [DBD_NCAR*TRK_KSUM_W-1:0] burst_ksum;
+  wire [TRK_PSUM_W-1:0] hdr_psum;
+  wire [TRK_NSUM_W-1:0] hdr_nsum;
+  wire [DBD_MC_W-1:0] hdr_mc;
 
   dbd_trk_rd_burst u_burst (
       .clk(clk),
@@ -192,9 +191,9 @@ module dbd_trk_rd (
       .est_out_shift(est_out_shift),
       .est_out_scale(est_out_scale),
       .est_out_qsum(est_out_qsum),
-      .est_out_psum(est_out_psum),
-      .est_out_nsum(est_out_nsum),
-      .est_out_mc(est_out_mc),
+      .hdr_psum(hdr_psum),
+      .hdr_nsum(hdr_nsum),
+      .hdr_mc(hdr_mc),
       .rot_valid(rot_valid),
       .rot_car(rot_car),
       .rot_index(rot_index),
@@ -266,14 +265,18 @@ module dbd_trk_rd (
       .est_in_car(est_in_car),
       .est_in_x(est_in_x),
       .est_in_y(est_in_y),
-      .est_in_msum(est_in_msum),
-      .est_in_qsum(est_in_qsum),
-      .est_in_psum(est_in_psum),
-      .est_in_nsum(est_in_nsum),
-      .est_in_ksum(est_in_ksum),
-      .est_in_mc(est_in_mc),
       .est_in_code(est_in_code),
-      .est_in_none(est_in_none)
+      .est_in_none(est_in_none),
+      .est_late_hdr(est_late_hdr),
+      .est_late_car(est_late_car),
+      .est_late_msum(est_late_msum),
+      .est_late_qsum(est_late_qsum),
+      .est_late_psum(est_late_psum),
+      .est_late_nsum(est_late_nsum),
+      .est_late_ksum(est_late_ksum),
+      .hdr_psum(hdr_psum),
+      .hdr_nsum(hdr_nsum),
+      .hdr_mc(hdr_mc)
   );
 
 endmodule

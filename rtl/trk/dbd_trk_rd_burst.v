@@ -17,9 +17,9 @@ module dbd_trk_rd_burst (
     est_out_shift,
     est_out_scale,
     est_out_qsum,
-    est_out_psum,
-    est_out_nsum,
-    est_out_mc,
+    hdr_psum,
+    hdr_nsum,
+    hdr_mc,
     rot_valid,
     rot_car,
     rot_index,
@@ -70,9 +70,9 @@ module dbd_trk_rd_burst (
   input wire [TRK_SHIFT_W-1:0] est_out_shift;
   input wire [DBD_SCALE_W-1:0] est_out_scale;
   input wire [TRK_QSUM_W-1:0] est_out_qsum;
-  input wire [TRK_PSUM_W-1:0] est_out_psum;
-  input wire [TRK_NSUM_W-1:0] est_out_nsum;
-  input wire [DBD_MC_W-1:0] est_out_mc;
+  input wire [TRK_PSUM_W-1:0] hdr_psum;
+  input wire [TRK_NSUM_W-1:0] hdr_nsum;
+  input wire [DBD_MC_W-1:0] hdr_mc;
   output reg rot_valid;
   output reg [DBD_CAR_W-1:0] rot_car;
   output reg [5:0] rot_index;
@@ -207,10 +207,10 @@ module dbd_trk_rd_burst (
         gain[c] <= est_out_gain;
         gain_shift[c] <= est_out_shift;
         scale[c] <= est_out_scale;
-        burst_mc[c] <= est_out_mc;
+        burst_mc[c] <= hdr_mc;
         {qsum_hi[c], qsum_lo[c]} <= est_out_qsum;
-        {psum_hi[c], psum_lo[c]} <= est_out_psum;
-        nsum[c] <= est_out_nsum;
+        {psum_hi[c], psum_lo[c]} <= hdr_psum;
+        nsum[c] <= hdr_nsum;
         ksum[c] <= KSUM_HDR;
       end else if (segment_setup && (job_car == c[DBD_CAR_W-1:0])) begin
         anchor[c]  <= pilot_phase;

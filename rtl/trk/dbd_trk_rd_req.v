@@ -23,14 +23,18 @@ module dbd_trk_rd_req (
     est_in_car,
     est_in_x,
     est_in_y,
-    est_in_msum,
-    est_in_qsum,
-    est_in_psum,
-    est_in_nsum,
-    est_in_ksum,
-    est_in_mc,
     est_in_code,
-    est_in_none
+    est_in_none,
+    est_late_hdr,
+    est_late_car,
+    est_late_msum,
+    est_late_qsum,
+    est_late_psum,
+    est_late_nsum,
+    est_late_ksum,
+    hdr_psum,
+    hdr_nsum,
+    hdr_mc
 );
 
   `include "dbd_defs.vh"
@@ -67,14 +71,18 @@ module dbd_trk_rd_req (
   output reg [DBD_CAR_W-1:0] est_in_car;
   output reg signed [TRK_C_W-1:0] est_in_x;
   output reg signed [TRK_C_W-1:0] est_in_y;
-  output reg [TRK_MSUM_W-1:0] est_in_msum;
-  output reg [TRK_QSUM_W-1:0] est_in_qsum;
-  output reg [TRK_PSUM_W-1:0] est_in_psum;
-  output reg [TRK_NSUM_W-1:0] est_in_nsum;
-  output reg [TRK_KSUM_W-1:0] est_in_ksum;
-  output reg [DBD_MC_W-1:0] est_in_mc;
   output reg [DBD_END_W-1:0] est_in_code;
   output reg est_in_none;
+  input wire est_late_hdr;
+  input wire [DBD_CAR_W-1:0] est_late_car;
+  output wire [TRK_MSUM_W-1:0] est_late_msum;
+  output wire [TRK_QSUM_W-1:0] est_late_qsum;
+  output wire [TRK_PSUM_W-1:0] est_late_psum;
+  output wire [TRK_NSUM_W-1:0] est_late_nsum;
+  output wire [TRK_KSUM_W-1:0] est_late_ksum;
+  output reg [TRK_PSUM_W-1:0] hdr_psum;
+  output reg [TRK_NSUM_W-1:0] hdr_nsum;
+  output reg [DBD_MC_W-1:0] hdr_mc;
 
   integer c;
 
@@ -220,25 +228,37 @@ module dbd_trk_rd_req (
     est_in_car  <= finish_at;
     est_in_code <= finish_code[4];
     est_in_none <= finish_none[4] && !finish_hdr;
-    est_in_mc   <= finish_mc;
     if (finish_hdr) begin
       est_in_x <= $signed(hdr_x_total);
       est_in_y <= $signed(hdr_y_total);
-      est_in_msum <= {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, finish_pre_mag};
-      est_in_qsum <= finish_pre_power;
-      est_in_psum <= {{(TRK_PSUM_W - TRK_PRE_E_W) {1'b0}}, finish_pre_energy} +
-          {{(TRK_PSUM_W - TRK_HDR_E_W) {1'b0}}, hdr_e_total};
-      est_in_nsum <= {{(TRK_NSUM_W - TRK_PRE_N_W) {1'b0}}, finish_pre_count} + NSUM_HDR;
-      est_in_ksum <= KSUM_HDR;
     end else begin
       est_in_x <= {TRK_C_W{1'b0}};
       est_in_y <= {TRK_C_W{1'b0}};
-      est_in_msum <= {TRK_MSUM_W{1'b0}};
-      est_in_qsum <= qsum[finish_at];
-      est_in_psum <= psum[finish_at];
-      est_in_nsum <= nsum[finish_at];
-      est_in_ksum <= ksum[finish_at];
     end
   end
+
+  // HEADER REQUEST SUMS
+  // Kept from the request until its estimate has loaded the burst state 29 clocks later. A header
+  // job takes 32 steps, so the next header request cannot come sooner.
+  always @(posedge clk) begin
+    if (finish_q[4] && finish_hdr) begin
+      hdr_psum <= {{(TRK_PSUM_W - TRK_PRE_E_W) {1'b0}}, finish_pre_energy} +
+          {{(TRK_PSUM_W - TRK_HDR_E_W) {1'b0}}, hdr_e_total};
+      hdr_nsum <= {{(TRK_NSUM_W - TRK_PRE_N_W) {1'b0}}, finish_pre_count} + NSUM_HDR;
+      hdr_mc <= finish_mc;
+    end
+  end
+
+  // SUMS FETCHED AT THE CORDIC OUTPUT
+  // A header estimate takes the preamble terms, which hold until the next header job ends, and
+  // the sums above. A burst estimate takes the carrier's burst sums. No pilot block or header
+  // estimate can change them while the END request is in flight, because both wait for the
+  // carrier's next header job, and that job starts only after the END is served.
+  assign est_late_msum = est_late_hdr ? {{(TRK_MSUM_W - TRK_MAG_W) {1'b0}}, finish_pre_mag} :
+      {TRK_MSUM_W{1'b0}};
+  assign est_late_qsum = est_late_hdr ? finish_pre_power : qsum[est_late_car];
+  assign est_late_psum = est_late_hdr ? hdr_psum : psum[est_late_car];
+  assign est_late_nsum = est_late_hdr ? hdr_nsum : nsum[est_late_car];
+  assign est_late_ksum = est_late_hdr ? KSUM_HDR : ksum[est_late_car];
 
 endmodule
