@@ -256,6 +256,14 @@ An ABORT in the middle of a segment drops the unfinished segment. Every segment 
 
 The next burst's header result and preamble statistics wait in the header result queue, and its units wait behind the END unit of the previous burst, so the burst being sent keeps its own anchor, gain, scale and MODCOD copy until its END is served.
 
+An estimate request takes only its type, carrier, end code and header sum ``C`` through the CORDIC.
+The estimator fetches the other terms of ``Q``, ``P``, ``n``, ``k`` and ``M`` from the reader 16 clocks after the request, in the clock the CORDIC result leaves, and holds the header phase and block power sum until the estimate leaves.
+A header estimate takes the preamble terms from registers that hold until the next header job ends, and its ``P``, ``n`` and MODCOD copy from registers that hold until the estimate has loaded the burst state.
+Header jobs take 32 clocks, so at most one header estimate is in flight.
+A burst estimate reads the carrier's burst sums at the fetch.
+Every pilot block of the burst has been added by then, and the carrier's next pilot block and next header estimate both wait for its next header job, which starts only after the END is served.
+The trk checker compares every fetched sum with the sums at the request.
+
 Unit test vectors
 ~~~~~~~~~~~~~~~~~
 
