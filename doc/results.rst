@@ -412,6 +412,10 @@ CI targets
 CI time
 -------
 
+On a clean clone of commit ``6659004`` (the RTL and tests of ``5837981``), with an empty HOME and held to two cores (``taskset -c 0,1``), ``.ci/run`` passed in 4,628 s, or 77 minutes.
+The stages took: lint 49 s, elab 29 s, test 3,149 s, coverage 7 s, formal 438 s and mutants 950 s, and the rest went to installing ccache, which the run found missing, so every build compiled into an empty cache.
+Three layout runs and other builds ran on the other six cores and were kept off the two cores for the whole run, so the cores were the run's own but memory and disk were shared.
+
 No CI time was measured on commit ``5837981``.
 ``.ci/run`` ran there beside three layout runs, ``make synth`` and ``make gl_test`` (3,611 s of running time), and it was not timed on two cores.
 
@@ -462,4 +466,4 @@ Its longest task (``dbd_sch_order order``, 247 s) used to start ninth of ten, an
 These runs shared the two cores with other builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times.
 
 ``make test`` as a whole took 5,131 CPU seconds held to two cores after these changes (wall time shared, so not a CI time).
-With 1,420 for mutants and 776 for formal, two cores would need at least about an hour (computed, not timed).
+With 1,420 for mutants and 776 for formal, two cores would need at least about an hour (computed before the two-core run above).

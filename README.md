@@ -169,5 +169,4 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 - Test weakness: the checking mode takes a complete record as good from its own responses, even when it started after an earlier error response of its VNO, which the out note makes a bus error record.
 - Test weakness: the `meet_*` benches use internal signals of out, sch and btp, so a rename there breaks their build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
-- CI time: not measured on `5837981`, because `.ci/run` shared the machine with layout, synthesis and gate-level runs.
-- CI time: two cores would need at least about an hour against the half-hour aim (computed), because `make test` takes 5,131 CPU seconds.
+- CI time: `.ci/run` took 77 minutes held to two cores (`6659004`) against the half-hour aim, because `make test` runs 38 top-level scenarios of about 80 CPU seconds each.
