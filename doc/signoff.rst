@@ -154,7 +154,10 @@ Area
 * ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once (Datapath, section Digital down-converter).
 * lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area.
 * The statistics are 128 flop counters, and several units replicate control registers for fan-out.
-* The block-power Es/N0 estimate added about 48,000 cells of wide products to trk, because the block-power sum rides the CORDIC tag through stages that only the header estimate needs.
+* The block-power Es/N0 estimate added 47,859 cells to trk (187,128 cells before it, 234,987 with it, ``make synth SYNTH_UNITS=trk`` on one job).
+  Its sums used to ride the CORDIC tag (143 bits) through stages that only the header estimate needs.
+  The estimator now carries 7 tag bits and fetches the sums from the reader in the clock the CORDIC result leaves, which brought trk to 232,435 cells (17,144 flops instead of 20,592, setup +1.760 ns against the unit port budgets).
+  About 45,000 cells remain in the wide squares, 44-bit power sums and products of the estimate.
 
 Layout
 ======

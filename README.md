@@ -150,7 +150,7 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 - Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against the 0.25 dB target (`make model`): the offset min-sum update at low check degree.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
-- Area: the block-power Es/N0 sum adds about 48,000 cells to trk, because it rides the CORDIC tag through header-only stages.
+- Area: the block-power Es/N0 estimate costs trk about 45,000 cells (`make synth SYNTH_UNITS=trk`), because its squares, 44-bit power sums and products are wide.
 - Area: the 128 statistics counters are flops, and several units replicate control registers for fan-out.
 - Isolation: measured in two scenarios (`make test`), because B cannot fill half the decoder and pass every CRC beside A at the cap.
 - Frequency: at 0.95 of the range 29 of 6,000 estimates wrap at 3 dB, RMS 17.5 dB above the bound (`make test`): a property of the estimator.
