@@ -337,6 +337,7 @@ Timing-dependent outcomes are checked in a checking mode.
 The model gives each burst a set of allowed outcomes, and the run is checked afterwards from logs of the AXI port, interrupts, APB accesses and scheduler buses.
 The check covers bit-exact records, the single end of each burst, statistics, quotas, the DRR wait bound, refused code writes and AXI stop.
 A record cut short by an error response of its VNO, with at most the burst being built addressed after that response, is checked as a 'bus error' record on the words it has.
+After an error response, the one later record of the VNO that can have started before the halt is checked as a 'bus error' record whatever its own responses, so it must not be counted as written nor advance ``RING_PROD``. Any other record of the VNO written before the next RESTART fails the check.
 Scenarios can run any number of superframes.
 
 Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq.py``) cover the following:
@@ -359,6 +360,7 @@ The random scenarios check timing-dependent outcomes with some margins:
 * A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know.
 * The fast carriers built after the small-region carrier each place one header 100 to 220 clocks ahead of one of its slots, three carriers in ``random_north_sea`` and ``random_gale`` and two in ``random_monsoon`` and ``random_squall``. The model then gives that slot's overrun after admission as sure whenever the aimed bursts are on air (16, 17, 16 and 15 bursts of the last phase), and the runs show 19, 16, 16 and 15 overruns after admission against the minimum of 3.
 * In ``random_monsoon`` and ``random_squall`` the small-region carrier (16 Msym/s) is built first, so its long-code slot is placed last and the two aiming carriers reach a short slot ahead of it. Carrier 1 uses L0 = 96, because with L0 = 64 the estimates queued ahead of the aimed header end about 130 clocks too early for its region, which is 54 words above the floor. With L0 = 64 a region 30 words above the floor also makes the aimed overrun sure, but in a run it made 80 bursts overrun after admission and left 53 records, so the region stays at 54 words.
+* After an error response, a record of the VNO whose only burst is addressed after the response is taken as started before the halt, because the port log does not show when a record starts.
 * Every random scenario disables its three slow carriers once each, so exactly 3 bursts end by a carrier disable and exactly 1 of them before its PRE run, which is the minimum of its check. These counts are fixed by construction, not by timing.
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.

@@ -520,7 +520,54 @@ class Checker:
                 return
             record['bursts'].append(burst)
 
+    def halted_records(self, found):
+        """Records of a VNO from its error response to the next RESTART are bad whatever their own responses.
+
+        Only one of them may exist, the record started before the halt with the one that took the error.
+        """
+        for v in self.vnos:
+            for epoch in range(len(self.starts)):
+                own = [r for r in found if r['vno'] == v and r['epoch'] == epoch]
+                restarts = [clock for clock, data in self.ctrl_switches(v)
+                            if data & 2 and self.epoch_of(clock) == epoch]
+                index = 0
+                while index < len(own):
+                    failing = own[index]
+                    errors = [burst['resp_clock'] for burst in failing['bursts'] if burst['resp']]
+                    if not errors:
+                        index += 1
+                        continue
+                    halt = min(errors)
+                    restart = min([clock for clock in restarts if clock > halt] + [float('inf')])
+                    later = [r for r in own[index + 1:] if r['clock'] < restart]
+                    for record in later:
+                        record['halted'] = halt
+                    older = [burst.get('resp_clock', float('inf')) for r in own[:index] for burst in r['bursts']]
+                    index += 1 + len(later)
+                    if not later:
+                        continue
+
+                    # two records started and not released at most, and no burst built after the halt
+                    first = later[0]
+                    reasons = []
+                    if older and max(older) > first['clock']:
+                        reasons.append('an older record still waited for a response')
+                    late = [burst for burst in failing['bursts'] + first['bursts'] if burst['clock'] > halt]
+                    if len(late) > 1:
+                        reasons.append('%d bursts of the VNO addressed after the response' % len(late))
+                    words = [burst['data'][0] for burst in (failing['bursts'][0], first['bursts'][0])
+                             if burst['data']]
+                    if len(words) == 2 and (words[1] - words[0]) & 0xFFFF != 1:
+                        reasons.append('SEQ %d after SEQ %d' % (words[1] & 0xFFFF, words[0] & 0xFFFF))
+                    for record in later[1:]:
+                        reasons.append('record at position %d, line %d' % (record['position'],
+                                                                           self.run.line(record['clock'])))
+                    if reasons:
+                        self.fail('VNO %d record written while halted by the error response at line %d, before '
+                                  'RESTART: %s' % (v, self.run.line(halt), ', '.join(reasons)))
+
     def check_records(self, found):
+        self.halted_records(found)
         seen = {}
         good_count = {}
         self.good = []
@@ -540,6 +587,8 @@ class Checker:
             # an error response halts the ring, and a record in progress stops after the burst being built
             halts = [clock for vno, number, clock in errors
                      if vno == v and number == epoch and clock >= record['clock']]
+            if 'halted' in record:
+                halts.append(record['halted'])
             late = [burst for burst in record['bursts'] if halts and burst['clock'] > min(halts)]
             abandoned = len(words) * 8 < length and bool(halts) and len(late) <= 1
             if (len(words) * 8 < length and not abandoned) or None in responses:
@@ -550,7 +599,7 @@ class Checker:
             if len(words) != (length + 7) // 8 and not abandoned:
                 self.fail('VNO %d record at position %d: %d words for %d bytes' % (
                     v, record['position'], len(words), length))
-            good = all(resp == 0 for resp in responses) and not abandoned
+            good = all(resp == 0 for resp in responses) and not abandoned and 'halted' not in record
             record['good'] = good
             record['end'] = max(burst['resp_clock'] for burst in record['bursts'])
             meta = records.parse(b''.join(word.to_bytes(8, 'little') for word in words))

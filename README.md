@@ -166,7 +166,7 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 - Test gap: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design.
 - Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too, because the threshold holds as designed only from 128 LSB of noise.
 - Test weakness: a number field of the top-level vector files such as `12g4` is read as far as its hex digits instead of failing.
-- Test weakness: the checking mode takes a complete record as good from its own responses, even when it started after an earlier error response of its VNO, which the out note makes a bus error record.
+- Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Test weakness: the `meet_*` benches use internal signals of out, sch and btp, so a rename there breaks their build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - CI time: not measured on `5837981`, because `.ci/run` shared the machine with layout, synthesis and gate-level runs.
