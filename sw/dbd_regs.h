@@ -101,6 +101,15 @@
 #define DBD_STAT_DEC_ITERS     14
 #define DBD_STAT_OUT_OF_ORDER  15
 
+/* LDPC region: matrix RAM entry a at DBD_REGION_LDPC + 4 a */
+#define DBD_LDPC_MTX(a)             (4u * (unsigned)(a))
+#define DBD_LDPC_MTX_SHIFT_MASK     0x3Fu
+#define DBD_LDPC_MTX_OFFSET_SHIFT   6     /* min-sum offset of the layer minus 1, read from its last entry */
+#define DBD_LDPC_MTX_OFFSET_MASK    (0x3u << 6)
+#define DBD_LDPC_MTX_COL_SHIFT      8
+#define DBD_LDPC_MTX_COL_MASK       (0x7Fu << 8)
+#define DBD_LDPC_MTX_EOL            (1u << 15)
+
 /* Every register resets to 0 except DBD_ID. */
 #define DBD_RESET_VALUE       0x00000000u
 

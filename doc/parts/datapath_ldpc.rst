@@ -26,9 +26,9 @@ Number formats
    * - check message R
      - 1 sign, 5 magnitude
      - -30 to 30
-   * - offset beta
-     -
-     - 1
+   * - offset beta_l of layer l
+     - 3, unsigned
+     - 1 to 4, OFFSET + 1 of the layer's last matrix entry
 
 We chose the widths and the offset by simulating the rate-1/2 N = 1536 default code on QPSK and AWGN against floating-point layered belief propagation at the same iteration cap.
 With the LLR step of the demapper, the loss at 1% block error rate was under 0.1 dB for that code. An offset of 2 was no better than 1, and 6 message magnitude bits were worse than 5 at high Es/N0.
@@ -46,7 +46,7 @@ One iteration processes the layers in order 0 to L - 1. For layer l with edges (
 #. ``Q_j = P[v_j] - R[l][j][r]`` for j = 0 to d - 1.
 #. ``m_j = min(|Q_j|, 31)``, and ``sign_j`` is 1 when ``Q_j < 0``.
 #. ``min1`` is the smallest ``m_j``, ``idx`` the first j that holds it, and ``min2`` the smallest ``m_j`` over j other than ``idx`` (equal to ``min1`` when the smallest value occurs twice, and 31 in a layer of one edge). ``parity`` is the XOR of all ``sign_j``.
-#. ``R[l][j][r]`` becomes ``max(min2 - 1, 0)`` if j = idx and ``max(min1 - 1, 0)`` otherwise, negated when ``parity XOR sign_j`` is 1.
+#. ``R[l][j][r]`` becomes ``max(min2 - beta_l, 0)`` if j = idx and ``max(min1 - beta_l, 0)`` otherwise, negated when ``parity XOR sign_j`` is 1.
 #. ``P[v_j] = sat(Q_j + R[l][j][r])``, saturated to -127 .. 127.
 
 The hard decision of bit n is 1 when ``P[n] < 0``. ``HD(t)`` is the vector of hard decisions after iteration t, and ``HD(0)`` is that of the channel LLRs.
@@ -99,6 +99,7 @@ Pipeline and stalls
 The decoder reads the posterior column of one edge per clock, rotates it by the shift so that lane r holds ``P[v_j]``, forms Q and updates min1, min2, idx and parity per lane.
 Q goes into a layer FIFO. When the layer's last edge is done, its new message is written to the check RAM, and the layer is replayed from the FIFO: R and the new posterior are formed per edge, rotated back and written, one edge per clock, while later layers are read.
 Check storage per layer and lane is min1 and min2 with the offset applied, idx and parity (16 bits), plus the sign of R per edge and lane.
+The OFFSET field of every edge travels with its read to the lanes, which apply that of the layer's last edge when they form the new message.
 
 A posterior read and its write are apart by the layer's length plus the pipeline, so a later layer may read a column whose new value is not written yet.
 A scoreboard marks every column between its read and its write, and a read of a marked column waits until the clock after the write.

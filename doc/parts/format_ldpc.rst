@@ -39,8 +39,8 @@ It only sets how often the decoder stalls.
      - SHIFT
      - circulant shift s
    * - [7:6]
-     -
-     - zero
+     - OFFSET
+     - min-sum offset of the layer minus 1, so the offset is 1 to 4 LLR steps; the decoder takes it from the layer's last entry and ignores it in the others
    * - [14:8]
      - COL
      - base matrix column, 0 to C - 1
@@ -202,7 +202,7 @@ Code file
 
 ``ldpc_codes.txt`` is a text file of lines with fields separated by one space. Its first line is a comment naming the script that generated it, and lines starting with ``#`` are comments.
 
-* ``code I NAME cols C kcols K layers L base B edges E dir D clocks T overhead A``: directory entry I, its name, shape, base, edge count, the directory entry copy D in hexadecimal (``0x`` prefix), C(v) and A(v).
+* ``code I NAME cols C kcols K layers L base B edges E dir D clocks T overhead A beta O``: directory entry I, its name, shape, base, edge count, the directory entry copy D in hexadecimal (``0x`` prefix), C(v), A(v), and the min-sum offset O of every layer, or one offset per layer separated by commas. A file without ``beta`` has offset 1. The offsets must match the OFFSET fields of the matrix words.
 * ``layer l c:s c:s ...``: the edges of layer l of the last code, column and shift in decimal, in processing order.
 * ``matrix A w w ...``: matrix RAM words from address A (decimal), up to 16 per line, each four hexadecimal digits.
 * ``end``: the last line.

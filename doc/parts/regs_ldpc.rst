@@ -2,7 +2,7 @@ LDPC matrix and code directory (region 5)
 -----------------------------------------
 
 The matrix RAM (4096 x 16 bits) sits at word addresses 0 to 4095, byte offset ``4 a`` for address a.
-A write stores ``wdata[15:0]`` with bits 7:6 cleared, and a read returns the stored entry in bits 15:0 with bits 31:16 zero.
+A write stores ``wdata[15:0]``, and a read returns the stored entry in bits 15:0 with bits 31:16 zero.
 The entry layout is given with the code family in the burst format.
 
 The code directory has 16 entries in flops from byte offset 0x4000, four words per entry at ``0x4000 + 16 e``.

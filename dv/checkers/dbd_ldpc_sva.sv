@@ -41,7 +41,9 @@ module dbd_ldpc_sva (
     input logic         sch_code_rel_valid,
     input logic [  3:0] sch_code_rel_id,
     input logic [127:0] use_count_flat,
-    input logic [ 15:0] use_inc
+    input logic [ 15:0] use_inc,
+    input logic         s3_chk_we,
+    input logic [ 47:0] s3_beta_lane
 );
 
   // CONFIGURATION BUS
@@ -127,6 +129,15 @@ module dbd_ldpc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ret_valid |-> layer_final == (f_layer == dec_layers - 7'd1));
 
+  // LAYER OFFSET
+  // every lane group forms the new message of a layer with the same offset, 1 to 4
+  a_beta_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_chk_we |-> s3_beta_lane == {16{s3_beta_lane[2:0]}} && s3_beta_lane[2:0] >= 3'd1
+      && s3_beta_lane[2:0] <= 3'd4);
+  c_beta_max :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_chk_we && s3_beta_lane[2:0] == 3'd4);
+
   // IN-USE COUNTS
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,5 +204,7 @@ bind dbd_ldpc dbd_ldpc_sva u_sva (
       u_cfg.use_count[1],
       u_cfg.use_count[0]
     }),
-    .use_inc(u_cfg.use_inc)
+    .use_inc(u_cfg.use_inc),
+    .s3_chk_we(s3_chk_we),
+    .s3_beta_lane(s3_beta_lane)
 );

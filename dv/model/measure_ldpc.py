@@ -28,8 +28,9 @@ SOURCES = ['ldpc_loss.py'] + ['dbd_model/%s.py' % name
 def result_key(code, decoder, seed, cap):
     """Hash of everything a crossing depends on, so --reuse never takes a stale result."""
     digest = hashlib.sha256()
+    betas = code.betas if decoder == 'fixed' else None
     digest.update(json.dumps(dict(ldpc_loss.SETTINGS, code=code.name, layers=code.layers, kcols=code.kcols,
-                                  decoder=decoder, seed=seed, cap=cap), sort_keys=True).encode())
+                                  betas=betas, decoder=decoder, seed=seed, cap=cap), sort_keys=True).encode())
     for name in SOURCES:
         with open(os.path.join(HERE, name), 'rb') as handle:
             digest.update(handle.read())

@@ -47,7 +47,7 @@ for code in code_dict.values():
         assert not (h.astype(np.int64) @ word % 2).any(), code.name
     image = codes.matrix_image(code_dict)
     again = codes.from_words(code.index, image, code.directory_entry())
-    assert again.layers == code.layers
+    assert again.layers == code.layers and again.betas == code.betas
     assert ldpc.clocks_per_iteration(code) == code.clocks_per_iteration
     assert ldpc.cap_cost(code, 20) - 20 * code.clocks_per_iteration == code.overhead
 

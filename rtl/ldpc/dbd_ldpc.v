@@ -173,6 +173,7 @@ module dbd_ldpc (
   wire hd_valid;
   wire [LDPC_COL_W-1:0] hd_col;
   wire [LDPC_SHIFT_W-1:0] hd_shift;
+  wire [LDPC_OFF_W-1:0] hd_off;
   wire hd_eol;
   wire hd_last;
   wire hd_pop;
@@ -191,6 +192,7 @@ module dbd_ldpc (
       .hd_valid  (hd_valid),
       .hd_col    (hd_col),
       .hd_shift  (hd_shift),
+      .hd_off    (hd_off),
       .hd_eol    (hd_eol),
       .hd_last   (hd_last),
       .hd_pop    (hd_pop)
@@ -229,6 +231,7 @@ module dbd_ldpc (
   wire s3_last_pass;
   wire s3_chk_we;
   wire [LDPC_LAYER_AW-1:0] s3_layer;
+  wire [LDPC_CTRL_COPIES*LDPC_BETA_W-1:0] s3_beta_lane;
   wire rp_re;
   wire [LDPC_FIFO_AW-1:0] rp_addr;
   wire rp_chk_re;
@@ -251,6 +254,7 @@ module dbd_ldpc (
       .hd_valid      (hd_valid),
       .hd_col        (hd_col),
       .hd_shift      (hd_shift),
+      .hd_off        (hd_off),
       .hd_eol        (hd_eol),
       .hd_last       (hd_last),
       .hd_pop        (hd_pop),
@@ -286,6 +290,7 @@ module dbd_ldpc (
       .s3_last_pass  (s3_last_pass),
       .s3_chk_we     (s3_chk_we),
       .s3_layer      (s3_layer),
+      .s3_beta_lane  (s3_beta_lane),
       .rp_re         (rp_re),
       .rp_addr       (rp_addr),
       .rp_chk_re     (rp_chk_re),
@@ -326,6 +331,7 @@ module dbd_ldpc (
       .s2_fifo_addr  (s2_fifo_addr),
       .s3_chk_we     (s3_chk_we),
       .s3_layer      (s3_layer),
+      .s3_beta_lane  (s3_beta_lane),
       .rp_re         (rp_re),
       .rp_addr       (rp_addr),
       .rp_chk_re     (rp_chk_re),

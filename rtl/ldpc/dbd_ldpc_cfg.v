@@ -49,7 +49,6 @@ module dbd_ldpc_cfg (
 
   localparam END_W = LDPC_EDGES_W + 1;
   localparam DIR_ENTRY_AW = 2;
-  localparam MTX_RESERVED_MASK = 16'hFF3F;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_MREAD = 2'd1;
@@ -144,7 +143,7 @@ module dbd_ldpc_cfg (
       .ram_en   (mtx_go | fe_re),
       .ram_we   (mtx_go & cfg_write),
       .ram_addr (mtx_go ? mtx_addr : fe_addr),
-      .ram_wdata(cfg_wdata[DBD_MTX_W-1:0] & MTX_RESERVED_MASK),
+      .ram_wdata(cfg_wdata[DBD_MTX_W-1:0]),
       .ram_rdata(mtx_rdata)
   );
 

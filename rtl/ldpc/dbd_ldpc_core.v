@@ -24,6 +24,7 @@ module dbd_ldpc_core (
     s2_fifo_addr,
     s3_chk_we,
     s3_layer,
+    s3_beta_lane,
     rp_re,
     rp_addr,
     rp_chk_re,
@@ -68,6 +69,7 @@ module dbd_ldpc_core (
   // stage 3
   input wire s3_chk_we;
   input wire [LDPC_LAYER_AW-1:0] s3_layer;
+  input wire [LDPC_CTRL_COPIES*LDPC_BETA_W-1:0] s3_beta_lane;  // one copy per lane group
   // replay
   input wire rp_re;
   input wire [LDPC_FIFO_AW-1:0] rp_addr;
@@ -211,6 +213,7 @@ module dbd_ldpc_core (
           .lane_old_sign(s2_sign[i]),
           .lane_old_msg (old_msg[i*LDPC_CHK_LANE_W+:LDPC_CHK_LANE_W]),
           .lane_q       (lane_q[i*LDPC_Q_W+:LDPC_Q_W]),
+          .lane_beta    (s3_beta_lane[GROUP*LDPC_BETA_W+:LDPC_BETA_W]),
           .lane_new_msg (new_msg[i*LDPC_CHK_LANE_W+:LDPC_CHK_LANE_W]),
           .lane_rp_q    (fifo_rdata[i*LDPC_Q_W+:LDPC_Q_W]),
           .lane_rp_pos  (rp1_pos[GROUP*LDPC_POS_W+:LDPC_POS_W]),

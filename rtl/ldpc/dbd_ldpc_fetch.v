@@ -13,6 +13,7 @@ module dbd_ldpc_fetch (
     hd_valid,
     hd_col,
     hd_shift,
+    hd_off,
     hd_eol,
     hd_last,
     hd_pop
@@ -36,11 +37,12 @@ module dbd_ldpc_fetch (
   output wire hd_valid;
   output wire [LDPC_COL_W-1:0] hd_col;
   output wire [LDPC_SHIFT_W-1:0] hd_shift;
+  output wire [LDPC_OFF_W-1:0] hd_off;
   output wire hd_eol;
   output wire hd_last;
   input wire hd_pop;
 
-  localparam ENTRY_W = LDPC_COL_W + LDPC_SHIFT_W + 2;
+  localparam ENTRY_W = LDPC_COL_W + LDPC_SHIFT_W + LDPC_OFF_W + 2;
   localparam CNT_W = LDPC_FETCH_AW + 1;
 
   // QUEUE
@@ -75,6 +77,7 @@ module dbd_ldpc_fetch (
   wire ret_valid = inflight & ~squash;
   wire [LDPC_COL_W-1:0] ret_col = fe_rdata[DBD_MTX_COL_LSB+:LDPC_COL_W];
   wire [LDPC_SHIFT_W-1:0] ret_shift = fe_rdata[DBD_MTX_SHIFT_LSB+:LDPC_SHIFT_W];
+  wire [LDPC_OFF_W-1:0] ret_off = fe_rdata[LDPC_MTX_OFF_LSB+:LDPC_OFF_W];
   wire ret_mark = fe_rdata[DBD_MTX_EOL_BIT];
   wire ret_eol = ret_mark | pos_full;
   wire ret_last = ret_mark ? layer_final : pos_full & layer_final;
@@ -243,7 +246,7 @@ module dbd_ldpc_fetch (
 
   always @(posedge clk) begin
     if (ret_valid) begin
-      queue[q_wr] <= {ret_last, ret_eol, ret_shift, ret_col};
+      queue[q_wr] <= {ret_last, ret_eol, ret_off, ret_shift, ret_col};
     end
   end
 
@@ -252,7 +255,8 @@ module dbd_ldpc_fetch (
   assign hd_valid = (q_count != {CNT_W{1'b0}});
   assign hd_col   = head[0+:LDPC_COL_W];
   assign hd_shift = head[LDPC_COL_W+:LDPC_SHIFT_W];
-  assign hd_eol   = head[LDPC_COL_W+LDPC_SHIFT_W];
-  assign hd_last  = head[LDPC_COL_W+LDPC_SHIFT_W+1];
+  assign hd_off   = head[LDPC_COL_W+LDPC_SHIFT_W+:LDPC_OFF_W];
+  assign hd_eol   = head[LDPC_COL_W+LDPC_SHIFT_W+LDPC_OFF_W];
+  assign hd_last  = head[LDPC_COL_W+LDPC_SHIFT_W+LDPC_OFF_W+1];
 
 endmodule

@@ -9,6 +9,7 @@ module dbd_ldpc_issue (
     hd_valid,
     hd_col,
     hd_shift,
+    hd_off,
     hd_eol,
     hd_last,
     hd_pop,
@@ -44,6 +45,7 @@ module dbd_ldpc_issue (
     s3_last_pass,
     s3_chk_we,
     s3_layer,
+    s3_beta_lane,
     rp_re,
     rp_addr,
     rp_chk_re,
@@ -69,6 +71,7 @@ module dbd_ldpc_issue (
   input wire hd_valid;
   input wire [LDPC_COL_W-1:0] hd_col;
   input wire [LDPC_SHIFT_W-1:0] hd_shift;
+  input wire [LDPC_OFF_W-1:0] hd_off;  // offset field, counts in the layer's last edge
   input wire hd_eol;
   input wire hd_last;
   output wire hd_pop;
@@ -108,6 +111,7 @@ module dbd_ldpc_issue (
   output reg s3_last_pass;
   output wire s3_chk_we;
   output reg [LDPC_LAYER_AW-1:0] s3_layer;
+  output reg [LDPC_CTRL_COPIES*LDPC_BETA_W-1:0] s3_beta_lane;  // offset of the edge, per lane group
   // replay
   output wire rp_re;
   output wire [LDPC_FIFO_AW-1:0] rp_addr;
@@ -210,6 +214,8 @@ module dbd_ldpc_issue (
   reg [LDPC_POS_W-1:0] s1_pos;
   reg [LDPC_EDGE_AW-1:0] s1_edge;
   reg [LDPC_LAYER_AW-1:0] s1_layer;
+  reg [LDPC_OFF_W-1:0] s1_off;
+  reg [LDPC_OFF_W-1:0] s2_off;
   reg s2_last_pass;
   reg [LDPC_LAYER_AW-1:0] s2_layer;
   reg s3_upd;
@@ -244,6 +250,7 @@ module dbd_ldpc_issue (
       s1_pos        <= pos;
       s1_col        <= hd_col;
       s1_shift      <= hd_shift;
+      s1_off        <= hd_off;
       s1_edge       <= edge_index;
       s1_layer      <= layer;
       s1_bank       <= pass[0];
@@ -256,6 +263,7 @@ module dbd_ldpc_issue (
       s2_last_pass  <= s1_last_pass;
       s2_col        <= s1_col;
       s2_shift      <= s1_shift;
+      s2_off        <= s1_off;
       s2_edge       <= s1_edge;
       s2_layer      <= s1_layer;
     end
@@ -268,6 +276,10 @@ module dbd_ldpc_issue (
   end
 
   assign s3_chk_we = s3_valid & s3_upd & s3_last;
+
+  // The lanes apply the offset of the layer's last edge when they form the new message at
+  // s3_chk_we, so only that edge's copy is used. The field holds the offset minus 1.
+  wire [LDPC_BETA_W-1:0] s2_beta = {{(LDPC_BETA_W - LDPC_OFF_W) {1'b0}}, s2_off} + 1'b1;
 
   // LAYER FIFO POINTERS
   reg [LDPC_FIFO_AW-1:0] wr_ptr;
@@ -365,6 +377,9 @@ module dbd_ldpc_issue (
           s2_first_lane[copy] <= s1_first;
           s2_zero_r_lane[copy] <= s1_zero_r;
           s2_pos_lane[copy*LDPC_POS_W+:LDPC_POS_W] <= s1_pos;
+        end
+        if (s2_valid) begin
+          s3_beta_lane[copy*LDPC_BETA_W+:LDPC_BETA_W] <= s2_beta;
         end
       end
 

@@ -10,6 +10,7 @@ module dbd_ldpc_lane (
     lane_old_sign,
     lane_old_msg,
     lane_q,
+    lane_beta,
     lane_new_msg,
     lane_rp_q,
     lane_rp_pos,
@@ -32,6 +33,7 @@ module dbd_ldpc_lane (
   input wire lane_old_sign;
   input wire [LDPC_CHK_LANE_W-1:0] lane_old_msg;
   output wire [LDPC_Q_W-1:0] lane_q;
+  input wire [LDPC_BETA_W-1:0] lane_beta;  // offset of the layer, 1 to 4
   output wire [LDPC_CHK_LANE_W-1:0] lane_new_msg;
   input wire [LDPC_Q_W-1:0] lane_rp_q;
   input wire [LDPC_POS_W-1:0] lane_rp_pos;
@@ -91,8 +93,9 @@ module dbd_ldpc_lane (
   end
 
   // NEW MESSAGE, OFFSET APPLIED
-  wire [LDPC_MAG_W-1:0] new_min1 = (acc_min1 > LDPC_OFFSET[LDPC_MAG_W-1:0]) ? acc_min1 - LDPC_OFFSET[LDPC_MAG_W-1:0] : {LDPC_MAG_W{1'b0}};
-  wire [LDPC_MAG_W-1:0] new_min2 = (acc_min2 > LDPC_OFFSET[LDPC_MAG_W-1:0]) ? acc_min2 - LDPC_OFFSET[LDPC_MAG_W-1:0] : {LDPC_MAG_W{1'b0}};
+  wire [LDPC_MAG_W-1:0] beta = {{(LDPC_MAG_W - LDPC_BETA_W) {1'b0}}, lane_beta};
+  wire [LDPC_MAG_W-1:0] new_min1 = (acc_min1 > beta) ? acc_min1 - beta : {LDPC_MAG_W{1'b0}};
+  wire [LDPC_MAG_W-1:0] new_min2 = (acc_min2 > beta) ? acc_min2 - beta : {LDPC_MAG_W{1'b0}};
 
   assign lane_new_msg = {acc_par, acc_idx, new_min2, new_min1};
 

@@ -14,14 +14,17 @@ DIR_KCOLS_LSB = 26
 
 # matrix RAM entry
 MTX_SHIFT_LSB = 0
+MTX_OFFSET_LSB = 6     # the layer's min-sum offset minus 1, read from the layer's last word
 MTX_COL_LSB = 8
 MTX_EOL_BIT = 15
+BETA_MIN = 1
+BETA_MAX = 4
 
 DEFAULT_PATH = 'dv/tests/cases/ldpc_codes.txt'
 
 
 class Code:
-    def __init__(self, index, name, cols, kcols, layers, base=0):
+    def __init__(self, index, name, cols, kcols, layers, base=0, betas=None):
         self.index = index
         self.name = name
         self.Z = Z
@@ -29,6 +32,9 @@ class Code:
         self.kcols = kcols
         self.layers = [[(int(c), int(s)) for c, s in layer] for layer in layers]
         self.base = base
+        self._betas = None
+        if betas is not None:
+            self.betas = betas
         self.N = cols * Z
         self.K = kcols * Z
         self.M = len(self.layers) * Z
@@ -42,12 +48,34 @@ class Code:
     def edges(self):
         return sum(len(layer) for layer in self.layers)
 
+    @property
+    def betas(self):
+        """Min-sum offset of every layer, 1 to 4 LLR steps; 1 for a code that sets none."""
+        if self._betas is None:
+            return [BETA_MIN] * len(self.layers)
+        if len(self._betas) != len(self.layers):
+            raise ValueError('%s: %d offsets for %d layers' % (self.name, len(self._betas), len(self.layers)))
+        return self._betas
+
+    @betas.setter
+    def betas(self, values):
+        values = [int(v) for v in values]
+        if any(not BETA_MIN <= v <= BETA_MAX for v in values):
+            raise ValueError('%s: offset outside %d to %d' % (self.name, BETA_MIN, BETA_MAX))
+        self._betas = values
+
+    def beta_text(self):
+        betas = self.betas
+        return str(betas[0]) if len(set(betas)) == 1 else ','.join(str(b) for b in betas)
+
     def matrix_words(self):
+        """Every word of a layer carries the layer's offset field; the decoder reads it from the last word."""
         words = []
-        for layer in self.layers:
+        for layer, beta in zip(self.layers, self.betas):
             for position, (column, shift) in enumerate(layer):
                 eol = 1 if position == len(layer) - 1 else 0
-                words.append((eol << MTX_EOL_BIT) | (column << MTX_COL_LSB) | (shift << MTX_SHIFT_LSB))
+                words.append((eol << MTX_EOL_BIT) | (column << MTX_COL_LSB) | ((beta - 1) << MTX_OFFSET_LSB)
+                             | (shift << MTX_SHIFT_LSB))
         return words
 
     def directory_entry(self, base=None):
@@ -93,6 +121,7 @@ def from_words(index, words, directory_entry, name=None):
     cols = (directory_entry >> DIR_COLS_LSB) & 0x7F
     kcols = (directory_entry >> DIR_KCOLS_LSB) & 0x7F
     layers = []
+    betas = []
     address = base
     for _ in range(layer_count):
         layer = []
@@ -103,7 +132,8 @@ def from_words(index, words, directory_entry, name=None):
             if (word >> MTX_EOL_BIT) & 1:
                 break
         layers.append(layer)
-    return Code(index, name or 'code%d' % index, cols, kcols, layers, base)
+        betas.append(((word >> MTX_OFFSET_LSB) & 3) + 1)
+    return Code(index, name or 'code%d' % index, cols, kcols, layers, base, betas)
 
 
 def matrix_image(code_dict):
@@ -151,6 +181,7 @@ def load(path=DEFAULT_PATH):
                 current.declared_dir = int(values['dir'], 16)
                 current.clocks_per_iteration = int(values['clocks'])
                 current.overhead = int(values['overhead']) if 'overhead' in values else None
+                current.declared_betas = [int(v) for v in values.get('beta', '1').split(',')]
                 code_dict[current.index] = current
             elif kind == 'layer':
                 if int(fields[1]) != len(current.layers):
@@ -170,6 +201,12 @@ def load(path=DEFAULT_PATH):
         code.M = len(code.layers) * Z
         if len(code.layers) != code.declared_layers or code.edges != code.declared_edges:
             raise ValueError('%s: shape does not match its code line' % code.name)
+        betas = code.declared_betas
+        if len(betas) == 1:
+            betas = betas * len(code.layers)
+        if len(betas) != len(code.layers):
+            raise ValueError('%s: %d offsets for %d layers' % (code.name, len(betas), len(code.layers)))
+        code.betas = betas
         if code.directory_entry() != code.declared_dir:
             raise ValueError('%s: directory entry 0x%x, file says 0x%x'
                              % (code.name, code.directory_entry(), code.declared_dir))
@@ -194,9 +231,9 @@ def write(code_dict, path, header='# written by dv/model/dbd_model/codes.py'):
         code = code_dict[index]
         per_iteration = ldpc.clocks_per_iteration(code)
         overhead = ldpc.cap_cost(code, 2) - 2 * per_iteration
-        lines.append('code %d %s cols %d kcols %d layers %d base %d edges %d dir 0x%09x clocks %d overhead %d'
+        lines.append('code %d %s cols %d kcols %d layers %d base %d edges %d dir 0x%09x clocks %d overhead %d beta %s'
                      % (index, code.name, code.cols, code.kcols, len(code.layers), code.base, code.edges,
-                        code.directory_entry(), per_iteration, overhead))
+                        code.directory_entry(), per_iteration, overhead, code.beta_text()))
         for number, layer in enumerate(code.layers):
             lines.append('layer %d %s' % (number, ' '.join('%d:%d' % edge for edge in layer)))
         for offset, word in enumerate(code.matrix_words()):

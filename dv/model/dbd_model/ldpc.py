@@ -8,7 +8,6 @@ from . import crc as crc_module
 LLR_BITS = 6
 POST_MAX = 127
 MSG_MAX = 31
-OFFSET = 1
 WORD_BITS = 384
 CLOCKS_MAX = (1 << 20) - 1
 
@@ -94,7 +93,7 @@ def _syndrome_zero(code, plan, hard):
     return ok
 
 
-def _layer_update(posterior, message, index):
+def _layer_update(posterior, message, index, beta):
     q = posterior[:, index] - message
     magnitude = np.minimum(np.abs(q), MSG_MAX)
     negative = q < 0
@@ -105,7 +104,7 @@ def _layer_update(posterior, message, index):
     min2 = masked.min(axis=1, keepdims=True)
     parity = np.logical_xor.reduce(negative, axis=1, keepdims=True)
     is_first = np.arange(q.shape[1])[None, :, None] == first[:, None, :]
-    value = np.where(is_first, np.maximum(min2 - OFFSET, 0), np.maximum(min1 - OFFSET, 0))
+    value = np.where(is_first, np.maximum(min2 - beta, 0), np.maximum(min1 - beta, 0))
     new_message = np.where(parity ^ negative, -value, value)
     posterior[:, index] = np.clip(q + new_message, -POST_MAX, POST_MAX)
     return new_message
@@ -119,6 +118,7 @@ def decode_batch(code, llr, cap):
     cap = max(1, int(cap))
     plan = _plan(code)
     batch = llr.shape[0]
+    betas = code.betas
     posterior = llr.copy()
     messages = [np.zeros((batch,) + index.shape, dtype=np.int64) for index in plan.indices]
     iterations = np.zeros(batch, dtype=np.int64)
@@ -140,7 +140,7 @@ def decode_batch(code, llr, cap):
             break
         post = posterior[active]
         for layer, index in enumerate(plan.indices):
-            messages[layer][active] = _layer_update(post, messages[layer][active], index)
+            messages[layer][active] = _layer_update(post, messages[layer][active], index, betas[layer])
         posterior[active] = post
         t += 1
 

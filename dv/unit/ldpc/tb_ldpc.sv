@@ -241,7 +241,7 @@ module tb_ldpc;
     for (int a = 0; a < (1 << DBD_MTX_AW); a += 37) begin
       if (!mtx_loaded[a]) continue;
       cfg_access(1'b0, a, 0, rdata, err);
-      expect_eq(rdata, mtx_image[a] & 16'hFF3F, $sformatf("matrix read-back at %0d", a));
+      expect_eq(rdata, mtx_image[a], $sformatf("matrix read-back at %0d", a));
     end
     for (int e = 0; e < DBD_NCODE; e++) begin
       if (!code_present[e]) continue;
@@ -466,7 +466,7 @@ module tb_ldpc;
     cfg_access(1'b1, 32'h1000 + 4 * code + 0, 32'h0, rdata, err);
     expect_eq(err, 1, "directory write to an in-use entry refused");
     cfg_access(1'b0, code_base[code] + 5, 0, rdata, err);
-    expect_eq(rdata, mtx_image[code_base[code]+5] & 16'hFF3F,
+    expect_eq(rdata, mtx_image[code_base[code]+5],
               "refused matrix write changed nothing");
     cfg_access(1'b1, 32'h1000 + 4 * code + 3, 32'h0, rdata, err);
     expect_eq(err, 1, "write to DIR_USE refused");

@@ -15,8 +15,23 @@ RING_16APSK = 96          # ring ratio 3.0 in Q3.5
 
 # EXTRA CODE
 
+class OtherFieldCode(codes.Code):
+    """A code whose words before the last of each layer carry another offset field than the last word,
+    which sets the layer's offset. The decoder must take the last word's field."""
+
+    def matrix_words(self):
+        words = super().matrix_words()
+        position = 0
+        for layer in self.layers:
+            for word in range(position, position + len(layer) - 1):
+                words[word] ^= 3 << codes.MTX_OFFSET_LSB
+            position += len(layer)
+        return words
+
+
 def stalling_code(code_dict, base):
-    """Rate 1/2 short code with each layer ordered so that its first read waits for the previous replay."""
+    """Rate 1/2 short code with each layer ordered so that its first read waits for the previous replay.
+    Its layers take the offsets 1 to 4 in turn."""
     source = code_dict[1]
     layers = [list(layer) for layer in source.layers]
     count = len(layers)
@@ -24,15 +39,17 @@ def stalling_code(code_dict, base):
         following = {c for c, _ in layers[(number + 1) % count]}
         previous = {c for c, _ in source.layers[(number - 1) % count]}
         layers[number].sort(key=lambda edge: ((edge[0] in previous) * -2) + (edge[0] in following))
-    code = codes.Code(STALL_ENTRY, 'n1536_r1_2_stall', source.cols, source.kcols, layers, base)
-    return code
+    betas = [codes.BETA_MIN + number % codes.BETA_MAX for number in range(count)]
+    return OtherFieldCode(STALL_ENTRY, 'n1536_r1_2_stall', source.cols, source.kcols, layers, base, betas)
 
 
 def single_edge_code(code_dict, base):
-    """Rate 1/2 short code with one more layer holding a single edge, which forces column 0 to zero."""
+    """Rate 1/2 short code with one more layer holding a single edge, which forces column 0 to zero.
+    The single edge's layer has offset 4 and the others 3."""
     source = code_dict[1]
     layers = [list(layer) for layer in source.layers] + [[(0, 5)]]
-    return codes.Code(SINGLE_ENTRY, 'n1536_r1_2_single', source.cols, source.kcols, layers, base)
+    betas = [3] * len(source.layers) + [codes.BETA_MAX]
+    return codes.Code(SINGLE_ENTRY, 'n1536_r1_2_single', source.cols, source.kcols, layers, base, betas)
 
 
 def single_edge_cases(rng, code_dict):
