@@ -8,6 +8,7 @@ import numpy as np
 Z = 64
 SEED = 20261220
 MTX_DEPTH = 4096
+MTX_OFFSET_LSB = 6
 MTX_COL_LSB = 8
 MTX_EOL_BIT = 15
 DIR_LAYERS_LSB = 12
@@ -23,18 +24,20 @@ LOAD_LATENCY = 4           # dispatch to first issue, beyond one clock per word
 LAYER_FIFO_DEPTH = 64      # the issue would wait beyond this, which the model leaves out
 WRITEBACK_LATENCY = 3      # decision to the grant of a word whose last column is read next
 
-# name, columns, information columns, information column degrees
+# name, columns, information columns, information column degrees, min-sum offset of every layer
+# The offset is in LLR steps (a quarter of a natural-log unit). Rate 1/3 decodes near 0 dB Es/N0 with
+# check degree 5 and needs 2; the other rates lose more with 2 than with 1 (datapath note).
 CODES = [
-    ('n1536_r1_3', 24, 8, [8, 8, 6, 6, 4, 4, 4, 4]),
-    ('n1536_r1_2', 24, 12, [6, 6, 6, 4] + [3] * 8),
-    ('n1536_r2_3', 24, 16, [4] * 4 + [3] * 12),
-    ('n1536_r3_4', 24, 18, [4, 4] + [3] * 16),
-    ('n1536_r5_6', 24, 20, [3] * 20),
-    ('n6144_r1_3', 96, 32, [8] * 8 + [6] * 8 + [5] * 16),
-    ('n6144_r1_2', 96, 48, [6] * 12 + [4] * 4 + [3] * 32),
-    ('n6144_r2_3', 96, 64, [4] * 16 + [3] * 48),
-    ('n6144_r3_4', 96, 72, [4] * 8 + [3] * 64),
-    ('n6144_r5_6', 96, 80, [3] * 80),
+    ('n1536_r1_3', 24, 8, [8, 8, 6, 6, 4, 4, 4, 4], 2),
+    ('n1536_r1_2', 24, 12, [6, 6, 6, 4] + [3] * 8, 1),
+    ('n1536_r2_3', 24, 16, [4] * 4 + [3] * 12, 1),
+    ('n1536_r3_4', 24, 18, [4, 4] + [3] * 16, 1),
+    ('n1536_r5_6', 24, 20, [3] * 20, 1),
+    ('n6144_r1_3', 96, 32, [8] * 8 + [6] * 8 + [5] * 16, 2),
+    ('n6144_r1_2', 96, 48, [6] * 12 + [4] * 4 + [3] * 32, 1),
+    ('n6144_r2_3', 96, 64, [4] * 16 + [3] * 48, 1),
+    ('n6144_r3_4', 96, 72, [4] * 8 + [3] * 64, 1),
+    ('n6144_r5_6', 96, 80, [3] * 80, 1),
 ]
 
 
@@ -245,12 +248,13 @@ def order_layers(layer_list, rng, rounds):
 
 # OUTPUT
 
-def matrix_words(layer_list):
+def matrix_words(layer_list, beta):
+    """Every word carries the code's offset minus 1; the decoder reads it from each layer's last word."""
     words = []
     for layer in layer_list:
         for position, (column, shift) in enumerate(layer):
             eol = 1 if position == len(layer) - 1 else 0
-            words.append((eol << MTX_EOL_BIT) | (column << MTX_COL_LSB) | shift)
+            words.append((eol << MTX_EOL_BIT) | (column << MTX_COL_LSB) | ((beta - 1) << MTX_OFFSET_LSB) | shift)
     return words
 
 
@@ -265,19 +269,20 @@ def main():
     image = [0] * MTX_DEPTH
     base = 0
     summary = []
-    for index, (name, cols, kcols, degrees) in enumerate(CODES):
+    for index, (name, cols, kcols, degrees, beta) in enumerate(CODES):
+        assert 1 <= beta <= 4
         layer_list = build(cols, kcols, degrees, np.random.default_rng([SEED, index]))
         assert not has_four_cycle(layer_list)
         layer_list = order_layers(layer_list, np.random.default_rng([SEED, index, 1]), args.rounds)
         assert not has_four_cycle(layer_list)
-        words = matrix_words(layer_list)
+        words = matrix_words(layer_list, beta)
         edges = len(words)
         layers = len(layer_list)
         entry = (kcols << DIR_KCOLS_LSB) | (cols << DIR_COLS_LSB) | (layers << DIR_LAYERS_LSB) | base
         per_iteration = clocks_per_iteration(layer_list)
         overhead = cap_overhead(layer_list, cols, kcols)
-        lines.append('code %d %s cols %d kcols %d layers %d base %d edges %d dir 0x%09x clocks %d overhead %d'
-                     % (index, name, cols, kcols, layers, base, edges, entry, per_iteration, overhead))
+        lines.append('code %d %s cols %d kcols %d layers %d base %d edges %d dir 0x%09x clocks %d overhead %d beta %d'
+                     % (index, name, cols, kcols, layers, base, edges, entry, per_iteration, overhead, beta))
         for layer, entries in enumerate(layer_list):
             lines.append('layer %d %s' % (layer, ' '.join('%d:%d' % e for e in entries)))
         image[base:base + edges] = words

@@ -32,8 +32,15 @@ Number formats
 
 We chose the widths and the offset by simulating the rate-1/2 N = 1536 default code on QPSK and AWGN against floating-point layered belief propagation at the same iteration cap.
 With the LLR step of the demapper, the loss at 1% block error rate was under 0.1 dB for that code. An offset of 2 was no better than 1, and 6 message magnitude bits were worse than 5 at high Es/N0.
-Measured over all ten default codes, the loss is 0.03 to 0.17 dB except for rate 1/3 at N = 6144, which loses 0.29 dB.
-That loss comes from the offset min-sum update at the low check degree of rate 1/3, because floating-point belief propagation on the same 6-bit LLRs decodes as well as on exact ones.
+
+The offset is held per layer in the matrix RAM, because the best one depends on the code.
+With offset 1 everywhere, rate 1/3 at N = 6144 lost 0.29 dB against the target of 0.25 dB, and rate 1/3 at N = 1536 0.17 dB.
+Rate 1/3 decodes near -0.5 dB Es/N0, where the mean channel LLR is about 7 steps (1.8 natural-log units), and there min-sum overestimates the check messages by more than 1 step.
+On the N = 6144 code at -0.55 dB (2,000 frames each), offset 1 gave a block error rate of 3.3%, offset 2 0.3%, offset 3 36%, and no offset 97%; floating-point belief propagation on the same 6-bit LLRs had no error.
+With offset 1, a 6-bit message magnitude gave 3.4% and a 9-bit posterior 3.3%, so neither saturation limits it.
+One more fraction bit in the decoder (posterior 9 bits, message 6 bits) with offsets of 0.5, 1, 1.5 and 2.5 steps gave 38%, 3.3%, 0.3% and 3.1%, so a finer offset gains nothing over 2 whole steps.
+At rate 1/2, offset 2 was worse than 1 (N = 6144 at 1.50 dB: 2.0% against 1.4%) or equal (N = 1536 at 1.80 dB, 4,000 frames: 1.4% for both).
+The default rate-1/3 codes therefore use offset 2 and the others 1 (format note); ``make model`` gives the loss of each code.
 
 Sequential decoder
 ~~~~~~~~~~~~~~~~~~

@@ -89,6 +89,7 @@ The ten default codes fill matrix RAM addresses 0 to 1775 and directory entries 
 The information columns have degrees 3 to 8, with the higher degrees at the lower rates, and are placed on balanced rows with shifts drawn from a fixed seed.
 No two rows share two columns with equal shift differences, so no code has a 4-cycle and the girth is at least 6.
 Each layer's edges are then ordered to avoid read-after-write stalls (a column written early in one layer's replay and read late in the next).
+Every entry of a default code carries the code's min-sum offset in OFFSET: 2 for the two rate-1/3 codes and 1 for the others (the datapath note gives the reason).
 
 The table gives the clocks per iteration C(v) and the clocks of a codeword that reaches the cap, A(v) + cap x C(v), with every LLR buffer request granted at once.
 A(v) covers the load, the final syndrome pass, the stop decision and the write-back.
@@ -106,6 +107,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - Edges
      - C(v)
      - A(v)
+     - Offset
    * - 0
      - n1536_r1_3
      - 1/3
@@ -115,6 +117,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 77
      - 115
      - 118
+     - 2
    * - 1
      - n1536_r1_2
      - 1/2
@@ -124,6 +127,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 71
      - 88
      - 116
+     - 1
    * - 2
      - n1536_r2_3
      - 2/3
@@ -133,6 +137,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 69
      - 70
      - 118
+     - 1
    * - 3
      - n1536_r3_4
      - 3/4
@@ -142,6 +147,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 69
      - 73
      - 120
+     - 1
    * - 4
      - n1536_r5_6
      - 5/6
@@ -151,6 +157,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 69
      - 72
      - 123
+     - 1
    * - 5
      - n6144_r1_3
      - 1/3
@@ -160,6 +167,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 321
      - 449
      - 458
+     - 2
    * - 6
      - n6144_r1_2
      - 1/2
@@ -169,6 +177,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 281
      - 336
      - 434
+     - 1
    * - 7
      - n6144_r2_3
      - 2/3
@@ -178,6 +187,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 273
      - 273
      - 442
+     - 1
    * - 8
      - n6144_r3_4
      - 3/4
@@ -187,6 +197,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 273
      - 273
      - 450
+     - 1
    * - 9
      - n6144_r5_6
      - 5/6
@@ -196,6 +207,7 @@ A codeword that stops after ``i`` iterations takes at most A(v) + (i + 1) x C(v)
      - 273
      - 273
      - 458
+     - 1
 
 Code file
 ~~~~~~~~~
