@@ -40,7 +40,7 @@ On the N = 6144 code at -0.55 dB (2,000 frames each), offset 1 gave a block erro
 With offset 1, a 6-bit message magnitude gave 3.4% and a 9-bit posterior 3.3%, so neither saturation limits it.
 One more fraction bit in the decoder (posterior 9 bits, message 6 bits) with offsets of 0.5, 1, 1.5 and 2.5 steps gave 38%, 3.3%, 0.3% and 3.1%, so a finer offset gains nothing over 2 whole steps.
 At rate 1/2, offset 2 was worse than 1 (N = 6144 at 1.50 dB: 2.0% against 1.4%) or equal (N = 1536 at 1.80 dB, 4,000 frames: 1.4% for both).
-The default rate-1/3 codes therefore use offset 2 and the others 1 (format note); ``make model`` gives the loss of each code.
+The default rate-1/3 codes therefore use offset 2 and the others 1 (format note). With it, ``make model`` measures a loss of 0.10 dB at N = 1536 and 0.17 dB at N = 6144, and the other codes keep 0.03 to 0.15 dB.
 
 Sequential decoder
 ~~~~~~~~~~~~~~~~~~
