@@ -296,7 +296,7 @@ A row whose test is not written yet says so and is also in the known-issues list
      - A refill is answered only in a clock without a write, the clock in which it leaves. The buffer refuses it as overwritten when its carrier was disabled in any clock from its choice on: in that clock, in the clock before (the choice) or in a clock in which it was held, which a flag kept with the held request records.
      - det unit seeds ``refill_across_disable`` (3 clocks low) and ``refill_across_pulse`` (1 clock low), both failing before the fix; checker property ``a_fill_settles``
    * - DR-57
-     - The decoder used one min-sum offset, 1 LLR step, for every code. Rate 1/3 at N = 6,144 lost 0.29 dB against floating-point belief propagation at 1% block error rate (``make model``), above the 0.25 dB of the requirement: at -0.55 dB it had 3.3% block errors over 2,000 frames where belief propagation on the same 6-bit LLRs had none. Rate 1/3 decodes near -0.5 dB Es/N0, and there its check messages need a larger offset. A 6-bit message (3.4%), a 9-bit posterior (3.3%) and a finer offset with one more fraction bit (0.3% at best, with 1.5 steps) gained nothing over offset 2 (0.3%), and at rate 1/2 offset 2 was worse than 1 (2.0% against 1.4%).
+     - The decoder used one min-sum offset, 1 LLR step, for every code. Rate 1/3 at N = 6,144 lost 0.29 dB against floating-point belief propagation at 1% block error rate (``make model``), above the 0.25 dB of the requirement. At -0.55 dB it had 3.3% block errors over 2,000 frames, where belief propagation on the same 6-bit LLRs had none. Rate 1/3 decodes near -0.5 dB Es/N0, and there its check messages need a larger offset. A 6-bit message (3.4%), a 9-bit posterior (3.3%) and a finer offset with one more fraction bit (0.3% at best, with 1.5 steps) gained nothing over offset 2 (0.3%), and at rate 1/2 offset 2 was worse than 1 (2.0% against 1.4%).
      - serious
      - The offset is held per layer in the two spare bits of the matrix word (OFFSET, the offset minus 1, 1 to 4). The decoder takes it from the layer's last word, and it travels with the edge to the lanes. The two rate-1/3 default codes use 2 and the others 1 (``scripts/gen_codes.py``). Widths, the directory copy and the other units are unchanged.
      - ``make model`` (n6144_r1_3 0.17 dB, n1536_r1_3 0.10 dB, the other eight unchanged); every ``unit ldpc`` seed bit-exact to the model, with a stall code whose layers take offsets 1 to 4 and whose words before each layer's last carry other fields (``storm_front`` fails when the lanes take the offset of a layer's first word); checker property ``a_beta_copies`` and cover ``c_beta_max``; top-level ``random_north_sea`` (rate-1/3 records)

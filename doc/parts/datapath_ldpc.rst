@@ -36,7 +36,7 @@ With the LLR step of the demapper, the loss at 1% block error rate was under 0.1
 The offset is held per layer in the matrix RAM, because the best one depends on the code.
 With offset 1 everywhere, rate 1/3 at N = 6144 lost 0.29 dB against the target of 0.25 dB, and rate 1/3 at N = 1536 0.17 dB.
 Rate 1/3 decodes near -0.5 dB Es/N0, where the mean channel LLR is about 7 steps (1.8 natural-log units), and there min-sum overestimates the check messages by more than 1 step.
-On the N = 6144 code at -0.55 dB (2,000 frames each), offset 1 gave a block error rate of 3.3%, offset 2 0.3%, offset 3 36%, and no offset 97%; floating-point belief propagation on the same 6-bit LLRs had no error.
+On the N = 6144 code at -0.55 dB (2,000 frames each), offset 1 gave a block error rate of 3.3%, offset 2 0.3%, offset 3 36% and no offset 97%. Floating-point belief propagation on the same 6-bit LLRs had no error.
 With offset 1, a 6-bit message magnitude gave 3.4% and a 9-bit posterior 3.3%, so neither saturation limits it.
 One more fraction bit in the decoder (posterior 9 bits, message 6 bits) with offsets of 0.5, 1, 1.5 and 2.5 steps gave 38%, 3.3%, 0.3% and 3.1%, so a finer offset gains nothing over 2 whole steps.
 At rate 1/2, offset 2 was worse than 1 (N = 6144 at 1.50 dB: 2.0% against 1.4%) or equal (N = 1536 at 1.80 dB, 4,000 frames: 1.4% for both).

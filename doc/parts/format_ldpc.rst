@@ -40,7 +40,7 @@ It only sets how often the decoder stalls.
      - circulant shift s
    * - [7:6]
      - OFFSET
-     - min-sum offset of the layer minus 1, so the offset is 1 to 4 LLR steps; the decoder takes it from the layer's last entry and ignores it in the others
+     - min-sum offset of the layer minus 1 (offsets 1 to 4 LLR steps). The decoder reads it from the layer's last entry and ignores it in the others.
    * - [14:8]
      - COL
      - base matrix column, 0 to C - 1

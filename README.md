@@ -99,7 +99,7 @@ Every figure names the target that produced it. The CI targets were run by `.ci/
 | | `make test` (`top target_isolation_no_loss`) | B's 96 records all kept with every CRC passing beside A at 104% of the decoder; 224 A records at the cap, each bit-exact to the model |
 | | `make test` (`backend isolation`) | B lost nothing; worst window share A 1.026, B 0.974 over 431 windows with both backlogged |
 | Frequency: RMS error within 1.5 dB of the modified Cramer-Rao bound (L0 = 64, Es/N0 = 3 dB, offsets over 0.8 of the range) | `make test` (`dv/model/measure_freq.py`) | 0.94 dB above the bound, on the fixed-point model that the lre unit tests hold bit-exact to the RTL |
-| Decoding: at most 0.25 dB from floating-point belief propagation at 1% block error rate | `make model` (`dv/model/measure_ldpc.py`) | met by all 10 default codes (loss 0.03 to 0.17 dB; rate 1/3 loses 0.10 dB at N = 1,536 and 0.17 dB at N = 6,144 with offset 2, against 0.17 and 0.29 dB with offset 1, DR-57) (table below) |
+| Decoding: at most 0.25 dB from floating-point belief propagation at 1% block error rate | `make model` (`dv/model/measure_ldpc.py`) | met by all 10 default codes with losses of 0.03 to 0.17 dB (table below). With offset 2, rate 1/3 loses 0.10 dB at N = 1,536 and 0.17 dB at N = 6,144, against 0.17 and 0.29 dB with offset 1 (DR-57) |
 | Es/N0 estimate: bias within +/-0.25 dB and spread at most 1.25 times the Cramer-Rao bound, 0 to 15 dB, QPSK, 8PSK and 16APSK, N = 1,536 and 6,144, L0 = 32 and 96 | `make test` (`dv/model/measure_esno.py`) | met at all 72 points: bias -0.07 to +0.12 dB; spread 0.93 to 1.23 times the Cramer-Rao bound (200 bursts a point, table below) |
 
 The Es/N0 estimate was measured on the fixed-point lre and trk stages of the model (the block-power estimate of the tracking note), which their unit tests hold bit-exact to the RTL, from an ideal front end (symbol-spaced samples with white Gaussian noise, a random phase and a frequency offset within half of the lre range). Each row covers 0, 3, 6, 9, 12 and 15 dB with 200 bursts at every point, so each spread is known to about 5%. Bursts with a wrongly decoded header are left out and drawn again (2 to 5 at 0 dB with L0 = 32, none elsewhere).
@@ -211,7 +211,7 @@ Every detailed route starts from thousands of Metal2 spacing and short violation
 
 - Layout: the release checks of `make pnr` are not met. btp and ddc (1 slot, 1 stage) meet every check as whole units, and of the sub-unit runs mf_farrow, mf_rrc, det_regs, det_ctx and dmp_stage do. Misses after two or more attempts, with their best figures: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on three input pins of its 256 x 32 two-port SRAM after detailed routing (third attempt), which needs a hold repair after detailed routing or a wider hold margin for that macro, neither run; out (2 VNOs, 2 carriers) stopped in clock-tree synthesis at the flow's limit on hold buffers, with hold at +0.10 ns against the 0.2 ns margin and no setup violation, and in its earlier run in global routing with congestion around its 7 macros, +0.23 ns after clock-tree synthesis; ldpc (8 lanes, of the sources before DR-57) has +0.61 ns after clock-tree synthesis, its global routing having stopped with GRT-0183 in the reroute after repair; sch (32 descriptors) has +0.01 ns after clock-tree synthesis, its second run having stopped in global routing with congestion around its 12 macros (551 overflow). Both sch runs were of the revision before, whose 32-descriptor build was not a legal design, and sch has no run with the legal RTL or the wide macro halo of `syn/config.mk`. Not run to the end on this revision: mf_ctl (still routing when this revision was written), det (of its 11 runs det_regs and det_ctx meet every check, det_sym stopped in clock-tree synthesis at the flow's hold-buffer limit with hold at +0.07 ns against the 0.2 ns margin, det_gardner and det_winq were still running, and det_taps, det_metric, det_acq, det_samp, det_buf and det_interp were not started), lre (6 runs), trk (8 runs) and dmp_proj, dmp_metric and dmp_demap.
 - Gate level: both checks ran on the whole-block netlist without its buffers, which pass every value unchanged in a zero-delay run. The buffered block (2,407,887 cells) was not run, because it would need about 19 GB in Icarus. Neither check was run on the unit netlists of this revision one unit at a time. `scripts/gl_test.sh` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own.
-- ldpc after DR-57 (the per-layer min-sum offset): `make synth`, `make gl_reset`, `make gl_test` and `make pnr UNIT=ldpc` were not run again, so the ldpc figures of the synthesis, gate-level and layout tables are of the sources before it. The change adds 60 flops (the offset field in the prefetch queue and the issue tags, and a 3-bit copy per lane group) and makes the offset subtract before the check RAM write take a 3-bit operand instead of a constant; `make lint` and `make elab` pass on it.
+- The per-layer min-sum offset of ldpc (DR-57) has not been through `make synth`, `make gl_reset`, `make gl_test` or `make pnr UNIT=ldpc`, so the ldpc figures of the synthesis, gate-level and layout tables are of the sources before it. It adds 60 flops (the offset field in the prefetch queue and the issue tags, and a 3-bit copy per lane group), and the offset subtract before the check RAM write takes a 3-bit operand instead of a constant. `make lint` and `make elab` pass on it.
 - Timing: the full-size timing of the parts that the layout runs shrink (ddc stage select, det final sum and leaving-tap select, lre buffer read select, ldpc rotators and CRC, sch descriptor search) rests on `make synth`. Hold is timed before hold repair in `make synth`, so the SRAM data inputs show as negative there.
 - lre keeps its four preamble buffers (96 x 34 bits each) in flops, 96,454 cells in the flow's synthesis, where SRAM macros would take less area. `dbd_lre_weigh` assumes 8 lanes, so the lane-count layout knob is valid only for the `lre_corr` run.
 - The register copies for fan-out (always blocks under `(* keep *)`) have not been reviewed against the block-level timing, so copies that the block does not need are still in the RTL, and synthesis may merge copies that have the same data, enable and reset (DR-52).
