@@ -76,7 +76,7 @@ The requirement targets are measured by ``make test``, except the decoding loss,
      - 0.94 dB above the bound, on the fixed-point model that the lre unit tests hold bit-exact to the RTL.
    * - Decoding: at most 0.25 dB from floating-point belief propagation at 1% block error rate
      - ``make model`` (``dv/model/measure_ldpc.py``)
-     - Met by 9 of the 10 default codes (loss 0.03 to 0.17 dB). Not met by rate 1/3 at N = 6,144, which loses 0.29 dB (section Decoding loss).
+     - Met by all 10 default codes, with losses of 0.03 to 0.17 dB (section Decoding loss).
    * - Es/N0 estimate (specification): bias within +/-0.25 dB and spread at most 1.25 times the Cramer-Rao bound, 0 to 15 dB, QPSK, 8PSK and 16APSK, N = 1,536 and 6,144, L0 = 32 and 96
      - ``make test`` (``dv/model/measure_esno.py``)
      - Met at all 72 points: bias -0.07 to +0.12 dB, spread 0.93 to 1.23 times the Cramer-Rao bound (200 bursts a point, section Es/N0 estimate).
@@ -222,8 +222,9 @@ Decoding loss
 
 ``make model`` (``dv/model/measure_ldpc.py``) compares the fixed-point decoder model, which the ldpc unit tests hold bit-exact to the RTL, with floating-point belief propagation at the same cap of 20 iterations.
 Both run on QPSK and AWGN, with the demapper's 6-bit LLRs for the fixed point and exact LLRs for the float.
+The fixed point takes each layer's min-sum offset from the code's matrix words, which is 2 for the two rate-1/3 codes and 1 for the others.
 Each decoder's crossing of 1% block error rate is bracketed on a 0.05 dB grid with at least 100 block errors above 1% and 50 below, and interpolated in log BLER, so its standard deviation is at most 0.020 dB.
-The run took 30 minutes on 2 workers.
+The run on commit ``ed59400`` (the decoder and codes of this revision) took 4,465 s on 2 workers beside three layout runs and passed, with the frequency target.
 The target fails on a code that loses more than 0.25 dB or has no bracketed crossing.
 
 .. list-table::
@@ -236,10 +237,10 @@ The target fails on a code that loses more than 0.25 dB or has no bracketed cros
      - Fixed point, frames/errors at Es/N0 (dB)
      - Float BP, frames/errors at Es/N0 (dB)
    * - n1536_r1_3
-     - -0.20
+     - -0.27
      - -0.37
-     - 0.17
-     - 6,200/100 at -0.25, 10,000/99 at -0.20
+     - 0.10
+     - 7,900/100 at -0.30, 6,000/53 at -0.25
      - 7,500/100 at -0.40, 6,000/50 at -0.35
    * - n1536_r1_2
      - 1.82
@@ -266,10 +267,10 @@ The target fails on a code that loses more than 0.25 dB or has no bracketed cros
      - 9,100/107 at 5.95, 6,000/52 at 6.00
      - 6,900/103 at 5.85, 9,000/88 at 5.90
    * - n6144_r1_3
-     - -0.47
+     - -0.59
      - -0.76
-     - 0.29
-     - 6,200/103 at -0.50, 6,800/50 at -0.45
+     - 0.17
+     - 9,200/100 at -0.60, 10,200/50 at -0.55
      - 6,200/100 at -0.80, 5,900/51 at -0.75
    * - n6144_r1_2
      - 1.52
@@ -296,9 +297,10 @@ The target fails on a code that loses more than 0.25 dB or has no bracketed cros
      - 7,900/100 at 5.60, 6,600/51 at 5.65
      - 4,800/100 at 5.50, 5,300/51 at 5.55
 
-Rate 1/3 at N = 6,144 loses 0.29 dB, above the 0.25 dB target, and ``make model`` fails on it.
-Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs (1 block error in 2,000 frames at -0.55 dB with either, against 64 for the fixed-point decoder).
-The loss is therefore in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths.
+With the offset of 1 for every code, rate 1/3 lost 0.17 dB at N = 1,536 and 0.29 dB at N = 6,144, and ``make model`` failed on the latter.
+Floating-point belief propagation on the demapper's 6-bit LLRs decodes that code as well as on exact LLRs, so the loss was in the offset min-sum update at the low check degree of rate 1/3, not in the LLR widths.
+An offset of 2 at that check degree gives 0.10 and 0.17 dB (DR-57, and the decoder section of the datapath note for the experiments).
+The eight codes that keep the offset of 1 decode the same frames with the same results as before.
 
 Other figures
 -------------

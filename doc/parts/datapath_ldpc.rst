@@ -26,14 +26,21 @@ Number formats
    * - check message R
      - 1 sign, 5 magnitude
      - -30 to 30
-   * - offset beta
-     -
-     - 1
+   * - offset beta_l of layer l
+     - 3, unsigned
+     - 1 to 4, OFFSET + 1 of the layer's last matrix entry
 
 We chose the widths and the offset by simulating the rate-1/2 N = 1536 default code on QPSK and AWGN against floating-point layered belief propagation at the same iteration cap.
 With the LLR step of the demapper, the loss at 1% block error rate was under 0.1 dB for that code. An offset of 2 was no better than 1, and 6 message magnitude bits were worse than 5 at high Es/N0.
-Measured over all ten default codes, the loss is 0.03 to 0.17 dB except for rate 1/3 at N = 6144, which loses 0.29 dB.
-That loss comes from the offset min-sum update at the low check degree of rate 1/3, because floating-point belief propagation on the same 6-bit LLRs decodes as well as on exact ones.
+
+The offset is held per layer in the matrix RAM, because the best one depends on the code.
+With offset 1 everywhere, rate 1/3 at N = 6144 lost 0.29 dB against the target of 0.25 dB, and rate 1/3 at N = 1536 0.17 dB.
+Rate 1/3 decodes near -0.5 dB Es/N0, where the mean channel LLR is about 7 steps (1.8 natural-log units), and there min-sum overestimates the check messages by more than 1 step.
+On the N = 6144 code at -0.55 dB (2,000 frames each), offset 1 gave a block error rate of 3.3%, offset 2 0.3%, offset 3 36% and no offset 97%. Floating-point belief propagation on the same 6-bit LLRs had no error.
+With offset 1, a 6-bit message magnitude gave 3.4% and a 9-bit posterior 3.3%, so neither saturation limits it.
+One more fraction bit in the decoder (posterior 9 bits, message 6 bits) with offsets of 0.5, 1, 1.5 and 2.5 steps gave 38%, 3.3%, 0.3% and 3.1%, so a finer offset gains nothing over 2 whole steps.
+At rate 1/2, offset 2 was worse than 1 (N = 6144 at 1.50 dB: 2.0% against 1.4%) or equal (N = 1536 at 1.80 dB, 4,000 frames: 1.4% for both).
+The default rate-1/3 codes therefore use offset 2 and the others 1 (format note). With it, ``make model`` measures a loss of 0.10 dB at N = 1536 and 0.17 dB at N = 6144, and the other codes keep 0.03 to 0.15 dB.
 
 Sequential decoder
 ~~~~~~~~~~~~~~~~~~
@@ -46,7 +53,7 @@ One iteration processes the layers in order 0 to L - 1. For layer l with edges (
 #. ``Q_j = P[v_j] - R[l][j][r]`` for j = 0 to d - 1.
 #. ``m_j = min(|Q_j|, 31)``, and ``sign_j`` is 1 when ``Q_j < 0``.
 #. ``min1`` is the smallest ``m_j``, ``idx`` the first j that holds it, and ``min2`` the smallest ``m_j`` over j other than ``idx`` (equal to ``min1`` when the smallest value occurs twice, and 31 in a layer of one edge). ``parity`` is the XOR of all ``sign_j``.
-#. ``R[l][j][r]`` becomes ``max(min2 - 1, 0)`` if j = idx and ``max(min1 - 1, 0)`` otherwise, negated when ``parity XOR sign_j`` is 1.
+#. ``R[l][j][r]`` becomes ``max(min2 - beta_l, 0)`` if j = idx and ``max(min1 - beta_l, 0)`` otherwise, negated when ``parity XOR sign_j`` is 1.
 #. ``P[v_j] = sat(Q_j + R[l][j][r])``, saturated to -127 .. 127.
 
 The hard decision of bit n is 1 when ``P[n] < 0``. ``HD(t)`` is the vector of hard decisions after iteration t, and ``HD(0)`` is that of the channel LLRs.
@@ -99,6 +106,7 @@ Pipeline and stalls
 The decoder reads the posterior column of one edge per clock, rotates it by the shift so that lane r holds ``P[v_j]``, forms Q and updates min1, min2, idx and parity per lane.
 Q goes into a layer FIFO. When the layer's last edge is done, its new message is written to the check RAM, and the layer is replayed from the FIFO: R and the new posterior are formed per edge, rotated back and written, one edge per clock, while later layers are read.
 Check storage per layer and lane is min1 and min2 with the offset applied, idx and parity (16 bits), plus the sign of R per edge and lane.
+The OFFSET field of every edge travels with its read to the lanes, which apply that of the layer's last edge when they form the new message.
 
 A posterior read and its write are apart by the layer's length plus the pipeline, so a later layer may read a column whose new value is not written yet.
 A scoreboard marks every column between its read and its write, and a read of a marked column waits until the clock after the write.

@@ -35,7 +35,7 @@ This revision is not yet release 1.0. Every feature of the requirements is in th
 
 - The whole path from ADC samples to AXI records, on up to 8 carriers of 0.25 to 16 Msym/s, bit-exact against the reference model in records, statistics and window counts.
 - A plan of 1,024 active slots in one superframe (`full_plan`), per-VNO plan swap at the superframe boundary, and the 48-bit timestamp through its wrap (`timestamp_wrap`).
-- QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144).
+- QPSK, 8PSK and 16APSK demapping and the ten default LDPC codes (rates 1/3 to 5/6, N = 1,536 and 6,144), each layer with its own min-sum offset in the matrix RAM (2 for rate 1/3, 1 for the others).
 - Per-VNO quotas in the LLR buffer, deficit round robin over decoder clocks and per-VNO iteration caps.
 - Every drop counted once: no detect, plan conflict, carrier disabled, overrun (also after admission), header error, header mismatch, quota, flushed, bus error.
 - Ring full, SLVERR with ring halt and restart, reset in mid-traffic, AXI stop and idle, VNO disable with flush and drain, and table writes refused while a code is held.
@@ -88,7 +88,7 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 | Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
 | Isolation: B loses nothing, every 160,000-clock window within 10% | B lost nothing, worst window share A 1.031, B 0.969 | `make test` (`target_isolation`) |
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
-| Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for 9 of 10 codes, 0.29 dB for rate 1/3 at N = 6,144, fixed-point model | `make model` |
+| Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint | `make synth` |
 | Layout: routed, no router DRC, no negative slack at either corner | met by 7 runs (Layout) | `make pnr`, `make pnr_report` |
@@ -147,7 +147,7 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
 - Gate level: neither check ran per unit on the netlists of `5837981` (`GL_UNIT=x`), because a unit's Verilator build takes about 40 minutes.
 - Gate level: `scripts/gl_test.sh` has no time limit of its own, because it relies on the testbench watchdog.
-- Decoding: rate 1/3 at N = 6,144 loses 0.29 dB against the 0.25 dB target (`make model`): the offset min-sum update at low check degree.
+- ldpc: the per-layer offset has not been through `make synth`, the gate-level checks or layout, so the ldpc figures there are of the sources before it.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
 - Area: the block-power Es/N0 estimate costs trk about 45,000 cells (`make synth SYNTH_UNITS=trk`), because its squares, 44-bit power sums and products are wide.
