@@ -234,6 +234,7 @@ btp, ddc, mf_farrow, mf_rrc, det_regs, det_ctx and dmp_stage meet every check of
 
 hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (``u_soft_ram``, a 256 x 32 two-port macro) miss hold after detailed routing.
 ``A_ADDR[5]`` misses by 0.10 ns at the slow corner, and ``B_DIN[15]`` and ``B_DIN[7]`` by up to 0.04 ns, against a macro hold time of 0.65 ns.
+The worst hold path at the fast corner misses by 0.056 ns (the layout table of the README), and the pin it ends on was not recorded.
 The flow of these runs repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing.
 This was the third attempt at hdr (the first missed one hold path by 0.01 ns).
 A hold repair after detailed routing or a wider hold margin for that macro would be needed, and neither has been run.
@@ -356,7 +357,9 @@ Every testbench file that binds a module into the netlist part is therefore left
 With the whole block, ``dv/gl/dbd_gl_stubs.sv`` stands in for the top checker and the bus monitor.
 The testbench's window accounting then compares the netlist's counters with the model's expected counters instead of with the windows on btp's bus, and a scenario that measures a target (it needs the decoder buses) fails at once.
 With one unit as netlist, only the checkers bound into that unit are left out.
-We ran ``one_carrier_qpsk`` once on the RTL top with the stand-ins in place of the real checker and monitor, and it passed with the same 325 checks.
+We ran ``one_carrier_qpsk`` once on the RTL top with the stand-ins in place of the real checker and monitor, on the revision of commit ``53280c8``.
+The scenario had 325 checks on that revision, and the run passed with all 325.
+It has had 455 checks since (section Gate-level results).
 
 The whole block does not fit in one Verilator build within the 9 GB that the shared machine can spare (see below), so with ``GL_UNIT=top`` the script builds it in parts:
 
@@ -513,9 +516,11 @@ Icarus needs about 8 KB per cell of a buffered netlist (ddc, det and mf, after t
 That is more than the 16 GB limit of the scripts and more than the machine had free while layouts ran.
 The build (``ivl``) holds the peak, and the simulation needs about a third of it.
 
-Buffers are 54% of the cells of the units (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
-Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell, and the block linked without buffers (``scripts/gl_unbuffer.sh top``) has 1,057,562 cells, so it is expected to need about 10.5 GB.
-On the sources of ``5837981`` the block without buffers has 1,081,517 cells and its build peaked at 12.0 GB, so a limit of 11 GB is too small. The buffered block has not been run.
+In the unit netlists of the earlier ``make synth`` run (the unit rows of the table above), buffers are 54% of the cells (1,222,976 of 2,280,538, among them 355,590 of 654,959 in ddc and 215,101 of 400,014 in det).
+Without buffers the det run took 2.1 GB instead of 3.5 GB, about 10 KB per remaining cell.
+The block linked from those netlists without buffers (``scripts/gl_unbuffer.sh top``) had 1,057,562 cells, so we expected it to need about 10.5 GB.
+On the sources of ``5837981`` the block without buffers has 1,098,340 cells and its build peaked at 12.0 GB, and on the revision before it had 1,081,517 cells with the same peak, so a limit of 11 GB is too small.
+The buffered block has not been run.
 
 Verilator runs into the same limit on the block without buffers:
 
