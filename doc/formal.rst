@@ -13,7 +13,9 @@ Running
 ``make formal`` runs every task of every ``dv/formal/*.sby`` file, two at a time, and writes the logs and ``summary.txt`` to ``build/formal``.
 The target fails unless every task ends as its file expects. A counterexample, a timeout (1,800 s per task), an unreached cover or a tool error all fail it.
 A reach task (``wait_reach``, ``order_reach``, ``leave_reach``) is a bounded check that is expected to fail: its counterexample is the trace that shows its proof task reaching the case named below, and the task fails if that check holds.
-The last run passed every task in 648 s with two jobs, on a machine shared with other builds.
+The times below are from a run on the revision of commit ``3c3ec6e``, which passed its ten tasks in 648 s with two jobs on a machine shared with other builds.
+``wait_reach`` was added after that run (commit ``b81d87f``), and the out record wrapper has changed since.
+The times of later runs are in Results (section CI run for ``5837981``, and section CI time for runs held to two cores).
 
 .. list-table::
    :header-rows: 1

@@ -411,7 +411,7 @@ CI targets
    * - ``make mutants``
      - The 30 planted faults of ``dv/mutants.tsv``, each applied to a copy and run against its test, one mutant per core at once, those with a proof first, the copies sharing one ccache cache.
    * - ``make model``
-     - The frequency target and the decoding loss of the ten default codes on the model, outside CI (about 35 minutes on 2 workers).
+     - The frequency target and the decoding loss of the ten default codes on the model, outside CI (about 30 to 75 minutes on 2 workers, depending on the load of the machine, section Decoding loss).
 
 CI time
 -------
@@ -433,7 +433,8 @@ The build changes since then are these:
 * ``make mutants`` runs one mutant per core.
 * ``make test`` and ``make formal`` start their longest work first.
 
-We measured both sides held to two cores (``taskset -c 0,1``), before and after these changes, in CPU seconds:
+We measured both sides held to two cores (``taskset -c 0,1``), before and after these changes, in CPU seconds.
+On both sides (commits ``81452a2`` and ``d3bea0f``) ``dv/tests.txt`` held 103 unit lines and 4 model lines, where ``5837981`` has 106 and 4.
 
 .. list-table::
    :header-rows: 1
@@ -453,7 +454,7 @@ We measured both sides held to two cores (``taskset -c 0,1``), before and after 
    * - of which proofs (process seconds)
      - about 730
      - about 650
-   * - the 107 unit and model lines of ``dv/tests.txt`` under ``make test``, from a copy of the list without the top-level lines
+   * - the 107 unit and model lines of that list under ``make test``, from a copy without the top-level lines
      - 1,988
      - 1,211
    * - of which the 17 unit coverage builds
@@ -463,9 +464,9 @@ We measured both sides held to two cores (``taskset -c 0,1``), before and after 
      - 261
      - 44
 
-The coverage data of all 103 unit runs was byte-identical before and after.
+The coverage data of all 103 unit runs of that list was byte-identical before and after.
 The top-level runs are not changed by this: 14 of them took 1,301 CPU seconds with the top build (191) before the change, about 80 each.
-``make formal`` took 776 CPU seconds.
+``make formal`` took 776 CPU seconds held to the two cores after these changes.
 Its longest task (``dbd_sch_order order``, 247 s) used to start ninth of ten, and from the measured task times the new order ends after 397 s on two workers instead of 483 s (computed, not timed).
 These runs shared the two cores with other builds, so their wall times (mutants 1,755 s after, 6,588 s before) are not CI times.
 
