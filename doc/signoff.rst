@@ -139,6 +139,37 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
 Hold is timed before clock-tree synthesis and hold repair, so the hold times of the SRAM data inputs show as negative here.
 Hold repair runs only in ``make pnr``.
 
+Two units changed after this run, and only those two were synthesized again, one job each, beside three layout runs and a CI run.
+The whole-block step was not run again, so the block row above is of ``5837981``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - Cells
+     - SRAM macros
+     - Std-cell area (mm2)
+     - Setup, unit (ns)
+     - Hold (ns)
+   * - ``make synth SYNTH_UNITS=trk``
+     - estimator sums fetched at the CORDIC output
+     - 232,435
+     - 2
+     - 2.75
+     - +1.76
+     - -0.59
+   * - ``make synth SYNTH_UNITS=ldpc``
+     - min-sum offset per layer (DR-57)
+     - 164,258
+     - 74
+     - 2.02
+     - +1.51
+     - -0.76
+
+The worst setup path of trk is the ``dmp_seg_ready`` port into the segment scheduler, which the change does not touch.
+The worst setup path of ldpc runs from the matrix macro output into the prefetch layer register, and the offset subtract before the check RAM write is not on it.
+
 Timing limits
 -------------
 
