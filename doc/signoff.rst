@@ -418,6 +418,9 @@ The unit rows of the table were run on the unit netlists of an earlier ``make sy
 ``make gl_test`` builds one Verilator library per unit, because a flat build of the whole block ran out of a 9 GB limit.
 Memory is the peak resident size of the run, build times include the netlist wrapper and, for ``GL_BUFFERS=0``, not the buffer removal.
 
+The trk and ldpc netlists of the later ``make synth`` runs (section Synthesis), made from the sources of this revision, pass ``make gl_reset GL_UNIT=trk`` (232,435 cells, built in 68 s, ran in 22 s) and ``make gl_reset GL_UNIT=ldpc`` (164,258 cells, built in 43 s, ran in 23 s) beside three layout runs and a CI run.
+Their memory was not recorded.
+
 .. list-table::
    :header-rows: 1
 
