@@ -125,6 +125,7 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 | det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
 | det_ctx | full | 19500 | 0.351 | 0 | 0 | 1.341 | 0.324 | 5.707 | 0.135 |
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
+| det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 | dmp_proj | full | 13053 | 0.171 | 0 | 0 | 1.015 | 0.406 | 5.546 | 0.161 |
 <!-- pnr table end -->
