@@ -2,9 +2,9 @@ Results
 =======
 
 Every figure below names the make target that measured it.
-The figures were measured on the sources of commit ``5837981`` unless a row names an earlier revision.
-The RTL, the testbenches, the model, the Makefile and the scripts of the CI targets have not changed since that commit.
-The later commits change the documents, the layout settings in ``syn/config.mk`` and ``syn/hold_repair.tcl``, and ``scripts/pnr_report.sh`` only.
+The CI figures are of commit ``e2c8c7b``, whose RTL, testbenches, model and scripts are those of this revision.
+The requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged on ``e2c8c7b``.
+Between the two, trk fetches its estimate sums at the CORDIC output with every trk seed bit-exact, ldpc takes a min-sum offset per layer with the eight codes that keep offset 1 decoding as before (DR-57), and the random scenarios aim headers to force overruns after admission.
 Where this note says "the revision before", it means the revision before the one of commit ``5837981``.
 Synthesis, layout and the gate-level checks have their own note (Sign-off).
 
@@ -12,9 +12,9 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``5837981``, with an empty HOME, on the eight-core machine, beside three layout runs, ``make synth`` and ``make gl_test``.
-It was green in 5,218 s, of which the run was stopped for 1,607 s while the block step of ``make synth`` and ``make gl_reset`` ran alone.
-It therefore took 3,611 s on a shared machine, and the stage times below are not CI times.
+We ran it on a clean clone of commit ``e2c8c7b``, with an empty HOME and an empty ccache cache, held to two cores (``taskset -c 0,1``) of the eight-core machine.
+Up to three layout runs, a second CI run of the same sources (stopped part way), the ldpc synthesis and a gate-level build ran on the other six cores and were kept off these two, so the cores were the run's own and memory and disk were shared.
+It was green in 4,226 s, or 70 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -25,22 +25,24 @@ It therefore took 3,611 s on a shared machine, and the stage times below are not
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (47 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (55 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net (24 s).
+     - No latch, loop, undriven or multiply driven net (37 s).
    * - Tests
      - ``make test``
-     - All 148 entries of ``dv/tests.txt`` pass (106 unit and back-end runs with the ``meet_*`` benches, 38 top-level scenarios, 4 model scripts), none marked known. Each also fails on a non-zero simulator or check exit (4,294 s on the shared machine).
+     - All 148 entries of ``dv/tests.txt`` pass (106 unit and back-end runs with the ``meet_*`` benches, 38 top-level scenarios, 4 model scripts), none marked known. Each also fails on a non-zero simulator or check exit (3,178 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 98.7% of lines and 97.9% of branches over 144 runs, every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 21 of 21 unit checker cover points are hit, and ``dv/cover_holes.txt`` lists none.
+     - 98.8% of lines (8,058 of 8,152) and 98.0% of branches (3,837 of 3,914), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit, and ``dv/cover_holes.txt`` lists none (6 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass in 318 s on 2 jobs. The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (255 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv`` on this RTL: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (522 s on the shared machine).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (695 s).
+
+On commit ``5837981`` the same run was green beside three layout runs, ``make synth`` and ``make gl_test`` on all eight cores, in 3,611 s of running time, with 98.7% of lines, 97.9% of branches and 21 unit checker cover points.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -416,6 +418,7 @@ CI targets
 CI time
 -------
 
+On a clean clone of commit ``e2c8c7b`` held to two cores, ``.ci/run`` passed in 4,226 s, or 70 minutes (section CI run).
 On a clean clone of commit ``6659004`` (the RTL and tests of ``5837981``), with an empty HOME and held to two cores (``taskset -c 0,1``), ``.ci/run`` passed in 4,628 s, or 77 minutes.
 The stages took: lint 49 s, elab 29 s, test 3,149 s, coverage 7 s, formal 438 s and mutants 950 s, and the rest went to installing ccache, which the run found missing, so every build compiled into an empty cache.
 Three layout runs and other builds ran on the other six cores and were kept off the two cores for the whole run, so the cores were the run's own but memory and disk were shared.

@@ -297,10 +297,20 @@ Every detailed route starts from thousands of Metal2 spacing and short violation
 Keeping 30% of Metal2 and 20% of the upper layers free in global routing (``syn/fastroute.tcl``) moved almost no wire onto Metal4 and Metal5.
 The cause was not found.
 
-After the table was written, commit ``684a757`` changed the hold settings of ``syn/config.mk``: a per-unit hold margin (0.35 ns for hdr), and one more hold repair after the clock tree for det_sym and out (``syn/hold_repair.tcl``).
-No run has been made with these settings.
-``make pnr_report`` compares the export lines of ``syn/config.mk``, which these settings change, so the runs of the table no longer count as made with the current flow settings.
-We read this from the script and have not run the report since.
+Later runs and the hold hook
+----------------------------
+
+The later runs use per-unit hold settings in ``syn/config.mk``.
+A unit of ``HOLD_HOOK_UNITS`` repairs hold to its own small margin (``HOLD_MARGIN_<unit>``) in the flow's own steps, and ``syn/hold_repair.tcl`` (``POST_CTS_TCL``) then runs one more hold repair after the clock tree, to 0.35 ns under a buffer limit of 60% of the instances.
+The other units keep the flow's repair at 0.2 ns, so their settings have the same values as in the runs above.
+These runs were made with ``make pnr`` at two or three threads, three at a time, beside CI, synthesis and gate-level runs.
+
+* det_sym, with the hook, meets every check. The flow's repair inserted 56 hold buffers and the hook 615.
+* det_gardner and dmp_proj, with the flow's settings, meet every check.
+* hdr, with a flow margin of 0.35 ns for every repair, stopped in clock-tree synthesis at the buffer limit (5,348 buffers, hold +0.22 ns against the 0.35 ns margin). hdr is now in ``HOLD_HOOK_UNITS`` and keeps the flow's margin, and that run was not started.
+* det_winq, with the flow's settings, stopped in clock-tree synthesis at the buffer limit (1,725 buffers, hold +0.17 ns against the 0.2 ns margin). It is now in ``HOLD_HOOK_UNITS``, and that run was not started.
+* mf_ctl was stopped in detailed routing, before its first iteration ended, to free the machine for CI.
+* out, sch, ldpc, lre, trk, det_taps, det_metric, det_acq, det_samp, det_buf, det_interp, dmp_metric and dmp_demap were not started. trk and ldpc have no run of the sources of this revision.
 
 Gate-level checks
 =================

@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Not met: the layout checks of `make pnr` for several units, and the decoding loss of rate 1/3 at N = 6,144 (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Not met: the layout checks of `make pnr` for several units (Known issues).
 
 ## Features
 
@@ -75,25 +75,25 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The figures were measured on the sources of commit `5837981`, whose RTL, tests and Makefile are unchanged since, on a shared eight-core machine. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and tests of this revision, held to two cores of a shared eight-core machine. The target figures of `make test` were measured on `5837981` and their scenarios pass unchanged on `e2c8c7b`. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
 | Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
 | Self-checking tests | all 148 entries of `dv/tests.txt` pass, 38 of them top-level scenarios | `make test` |
-| 90% of lines and branches, test plan cover points | 98.7% of lines, 97.9% of branches, 24 of 24 cover points | `make coverage` |
+| 90% of lines and branches, test plan cover points | 98.8% of lines, 98.0% of branches, 24 of 24 cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
 | Isolation: B loses nothing, every 160,000-clock window within 10% | B lost nothing, worst window share A 1.031, B 0.969 | `make test` (`target_isolation`) |
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
-| Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model | `make model` |
+| Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
-| Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 7 runs (Layout) | `make pnr`, `make pnr_report` |
-| Netlist leaves reset from X with control outputs known | pass, whole block without buffers | `make gl_reset GL_BUFFERS=0` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers | `make gl_test GL_BUFFERS=0` |
+| Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint (`5837981`); trk +1.76 ns and ldpc +1.51 ns as units on this revision | `make synth` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 10 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Netlist leaves reset from X with control outputs known | pass, whole block without buffers (`5837981`); the trk and ldpc netlists of this revision pass inside the RTL top | `make gl_reset GL_BUFFERS=0`, `GL_UNIT=trk`, `GL_UNIT=ldpc` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (`5837981`) | `make gl_test GL_BUFFERS=0` |
 
 ## Layout
 
@@ -112,7 +112,7 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. hdr and btp were laid out on the revision before, whose sources of these two units are the same, and the other rows on the sources of `5837981`.
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. det_sym, det_gardner and dmp_proj were laid out on this revision's sources and flow settings. hdr and btp were laid out on the revision before and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values, and their run folders are on another machine.
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
@@ -132,15 +132,14 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 
 ## Known issues
 
-- Layout: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on three pins of its soft-bit SRAM (`make pnr`): the flow repairs hold only before detailed routing.
-- Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`): hold repair hits the flow's buffer limit first.
-- Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis (`make pnr`): global routing stopped with GRT-0183 in the reroute after repair.
-- Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of the revision before, whose 32-descriptor build was not legal.
-- Layout: mf_ctl, det_gardner and det_winq have no result (`make pnr`), because they were still running when the table was written.
-- Layout: det_taps, det_metric, det_acq, det_samp, det_buf, det_interp and dmp_proj, dmp_metric, dmp_demap have no result (`make pnr`): not run to the end.
-- Layout: lre (6 runs) has no result (`make pnr`): not run to the end.
-- Layout: trk (8 runs) has no result (`make pnr`): not run to the end.
-- Layout: `make pnr_report` no longer accepts the runs of the table, because they predate the hold settings of commit `684a757`.
+- Layout: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on its soft-bit SRAM inputs after detailed routing (`make pnr`, third attempt), and its fourth run, with a 0.35 ns margin, stopped at the flow's hold-buffer limit in clock-tree synthesis: the flow repairs hold only before detailed routing.
+- Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`): hold repair hits the flow's buffer limit first, and its run with the hold hook of `syn/hold_repair.tcl` was not started.
+- Layout: det_winq stops in clock-tree synthesis at +0.17 ns hold against the 0.2 ns margin (`make pnr`): the same buffer limit, and its run with the hold hook was not started.
+- Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
+- Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
+- Layout: mf_ctl has no result (`make pnr`): its run was stopped in detailed routing to free the machine.
+- Layout: det_taps, det_metric, det_acq, det_samp, det_buf, det_interp, dmp_metric and dmp_demap have no result (`make pnr`): not run to the end.
+- Layout: lre (6 runs) and trk (8 runs, none of this revision's trk) have no result (`make pnr`): not run to the end.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
@@ -149,7 +148,7 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
 - Gate level: neither check ran per unit on the netlists of `5837981` (`GL_UNIT=x`), because a unit's Verilator build takes about 40 minutes.
 - Gate level: `scripts/gl_test.sh` has no time limit of its own, because it relies on the testbench watchdog.
-- ldpc: the per-layer offset has not been through `make synth`, the gate-level checks or layout, so the ldpc figures there are of the sources before it.
+- Gate level: the whole-block checks are of `5837981`; trk and ldpc, changed since, passed `make synth` and `make gl_reset` as units only, because the block step needs the machine alone.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
 - Area: the block-power Es/N0 estimate costs trk about 45,000 cells (`make synth SYNTH_UNITS=trk`), because its squares, 44-bit power sums and products are wide.
@@ -171,4 +170,4 @@ The figures were measured on the sources of commit `5837981`, whose RTL, tests a
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Test weakness: the `meet_*` benches use internal signals of out, sch and btp, so a rename there breaks their build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
-- CI time: `.ci/run` took 77 minutes held to two cores (`6659004`) against the half-hour aim, because `make test` runs 38 top-level scenarios of about 80 CPU seconds each.
+- CI time: `.ci/run` took 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 38 top-level scenarios of about 80 CPU seconds each.
