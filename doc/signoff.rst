@@ -430,6 +430,7 @@ Memory is the peak resident size of the run, build times include the netlist wra
 
 The trk and ldpc netlists of the later ``make synth`` runs (section Synthesis), made from the sources of this revision, pass ``make gl_reset GL_UNIT=trk`` (232,435 cells, built in 68 s, ran in 22 s) and ``make gl_reset GL_UNIT=ldpc`` (164,258 cells, built in 43 s, ran in 23 s) beside three layout runs and a CI run.
 Their memory was not recorded.
+The trk netlist also passes ``make gl_test GL_UNIT=trk GL_MEM_GB=8``: ``one_carrier_qpsk`` with 455 checks, 8 AXI bursts and 326 APB accesses, built in 5,406 s and run in 84 s on the shared machine.
 
 .. list-table::
    :header-rows: 1

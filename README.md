@@ -93,7 +93,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 | Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint (`5837981`); trk +1.76 ns and ldpc +1.51 ns as units on this revision | `make synth` |
 | Layout: routed, no router DRC, no negative slack at either corner | met by 10 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block without buffers (`5837981`); the trk and ldpc netlists of this revision pass inside the RTL top | `make gl_reset GL_BUFFERS=0`, `GL_UNIT=trk`, `GL_UNIT=ldpc` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (`5837981`) | `make gl_test GL_BUFFERS=0` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (`5837981`), and with this revision's trk netlist inside the RTL top | `make gl_test GL_BUFFERS=0`, `GL_UNIT=trk` |
 
 ## Layout
 
@@ -148,7 +148,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
 - Gate level: neither check ran per unit on the netlists of `5837981` (`GL_UNIT=x`), because a unit's Verilator build takes about 40 minutes.
 - Gate level: `scripts/gl_test.sh` has no time limit of its own, because it relies on the testbench watchdog.
-- Gate level: the whole-block checks are of `5837981`; trk and ldpc, changed since, passed `make synth` and `make gl_reset` as units only, because the block step needs the machine alone.
+- Gate level: the whole-block checks are of `5837981`; trk and ldpc, changed since, passed `make synth` and `make gl_reset` as units only (trk also `make gl_test`), because the block step needs the machine alone.
 - Timing: the trk estimator fetches its sums from the reader over a path across `trk_est` and `trk_rd_req` that only `make synth` has timed, because no trk layout run of this revision was made.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
