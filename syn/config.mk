@@ -163,9 +163,9 @@ export TNS_END_PERCENT = 100
 
 # FLOORPLAN AND ROUTING
 # Decap cells break rule M1.b of the SG13G2 deck, so only fill cells are used.
-# sch (12 macros) and out (7) overflowed in global routing around their macros at 30 um halos,
-# so they get the platform's halo and a larger core.
-WIDE_MACRO_UNITS = sch out
+# sch (12 macros), out (7) and det_buf (2) overflowed in global routing around their macros at
+# 30 um halos, so they get the platform's halo and a larger core.
+WIDE_MACRO_UNITS = sch out det_buf
 export CORE_UTILIZATION = $(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),30,40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = $(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),40 40,30 30)
