@@ -284,6 +284,71 @@ module tb_meet_btp;
     expect_window(1, 2, 0, 90, 8'h40);
   endtask
 
+  task automatic status_check(input int v, input bit active);
+    bit err;
+    logic [31:0] r;
+    cfg_begin(1'b0, vreg(v, STATUS), 32'd0);
+    tick();
+    cfg_end(err, r);
+    if (err || r[0] !== active) fail($sformatf("PLAN_STATUS.ACTIVE of VNO %0d = %0d, expected %0d", v, r[0], active));
+  endtask
+
+  // A swap write aimed at a strobe, with its first cfg_btp_valid clock given by lag (0 is the strobe clock).
+  task automatic strobe_with_swap(input int sfn, input logic [31:0] swap, input int lag);
+    bit err;
+    logic [31:0] r;
+    ddc_sf_pulse = 1'b1;
+    ddc_sfn = sfn[1:0];
+    if (lag == 0) cfg_begin(1'b1, vreg(1, CTRL), swap);
+    tick();
+    ddc_sf_pulse = 1'b0;
+    if (lag == 1) cfg_begin(1'b1, vreg(1, CTRL), swap);
+    if (lag == 1) tick();
+    cfg_end(err, r);
+    if (err) fail($sformatf("swap write %0d at strobe %0d refused", swap, sfn));
+  endtask
+
+  task automatic t_swap_at_strobe();
+    int starts[4] = '{50, 0, 0, 0};
+    int masks[4] = '{8'h01, 0, 0, 0};
+    plan_setup(1, starts, masks);
+    strobe(1);
+    write_entry(8, 60, 8'h10);
+    cfg_wr(vreg(1, COUNT0), 32'd1);
+    tick(100);
+    status_check(1, 1'b1);
+
+    // request written in the strobe clock, seen by that strobe
+    strobe_with_swap(2, 32'd1, 0);
+    cfg_check(vreg(1, CTRL), 32'd0);
+    status_check(1, 1'b0);
+    tick(100);
+
+    // withdrawal written in the strobe clock, also seen
+    cfg_wr(vreg(1, CTRL), 32'd1);
+    strobe_with_swap(3, 32'd0, 0);
+    cfg_check(vreg(1, CTRL), 32'd0);
+    status_check(1, 1'b0);
+    tick(100);
+
+    // request first presented in the clock after the strobe waits for the next one
+    strobe_with_swap(4, 32'd1, 1);
+    cfg_check(vreg(1, CTRL), 32'd1);
+    status_check(1, 1'b0);
+    tick(100);
+    strobe(5);
+    cfg_check(vreg(1, CTRL), 32'd0);
+    status_check(1, 1'b1);
+    tick(100);
+
+    if (windows.size() != 5) fail($sformatf("%0d windows, expected 5", windows.size()));
+    expect_window(0, 1, 0, 50, 8'h01);
+    expect_window(1, 2, 0, 60, 8'h10);
+    expect_window(2, 3, 0, 60, 8'h10);
+    expect_window(3, 0, 0, 60, 8'h10);
+    expect_window(4, 1, 0, 50, 8'h01);
+  endtask
+
   // RUN
   string test_name;
   string vectors;
@@ -320,6 +385,7 @@ module tb_meet_btp;
       "plan_write_at_scan_read": t_plan_write_at_scan_read();
       "swap_at_last_entry": t_swap_at_last_entry();
       "write_at_swap_strobe": t_write_at_swap_strobe();
+      "swap_at_strobe": t_swap_at_strobe();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     tick(10);

@@ -1,0 +1,2 @@
+dv/checkers/dbd_ldpc_sva.sv
+dv/unit/meet_ldpc/tb_meet_ldpc.sv

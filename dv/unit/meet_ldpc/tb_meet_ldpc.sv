@@ -1,0 +1,391 @@
+`timescale 1ns / 1ps
+
+module tb_meet_ldpc;
+
+  `include "dbd_defs.vh"
+
+  localparam int WATCHDOG = 20_000;
+  localparam int CODE = 2;
+  localparam int BASE = 100;
+  localparam int EDGES = 20;
+  localparam int ROW = BASE + 5;
+  localparam int SWEEP = 6;  // event clocks from the first valid clock of the write
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL [%0d] %s", cycle, msg);
+  endtask
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // DUT SIGNALS
+  logic [DBD_CFG_AW-1:0] cfg_addr = '0;
+  logic [31:0] cfg_wdata = '0;
+  logic cfg_write = 1'b0;
+  logic cfg_ldpc_valid = 1'b0;
+  logic ldpc_cfg_ready;
+  logic [31:0] ldpc_cfg_rdata;
+  logic ldpc_cfg_err;
+  logic [DBD_NCODE*DBD_DIR_W-1:0] ldpc_dir;
+  logic hdr_adm_valid = 1'b0;
+  logic sch_adm_ready = 1'b0;
+  logic [DBD_MC_W-1:0] hdr_adm_mc = '0;
+  logic [DBD_NCODE-1:0] hdr_code_pend = '0;
+  logic sch_code_rel_valid = 1'b0;
+  logic [DBD_CODE_W-1:0] sch_code_rel_id = '0;
+  logic ldpc_dec_ready;
+  logic ldpc_rd_req;
+  logic [DBD_CW_WORD_W-1:0] ldpc_rd_word;
+  logic ldpc_wr_req;
+  logic [DBD_CW_WORD_W-1:0] ldpc_wr_word;
+  logic [DBD_WORD_W-1:0] ldpc_wr_data;
+  logic ldpc_done_valid;
+  logic [DBD_DESC_W-1:0] ldpc_done_desc;
+  logic [DBD_ITER_W-1:0] ldpc_done_iters;
+  logic [DBD_DCLK_W-1:0] ldpc_done_clocks;
+  logic ldpc_done_synd_ok;
+  logic ldpc_done_crc_ok;
+
+  // no decode runs, so the matrix port belongs to the configuration bus
+  dbd_ldpc dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_addr          (cfg_addr),
+      .cfg_wdata         (cfg_wdata),
+      .cfg_write         (cfg_write),
+      .cfg_ldpc_valid    (cfg_ldpc_valid),
+      .ldpc_cfg_ready    (ldpc_cfg_ready),
+      .ldpc_cfg_rdata    (ldpc_cfg_rdata),
+      .ldpc_cfg_err      (ldpc_cfg_err),
+      .ldpc_dir          (ldpc_dir),
+      .hdr_adm_valid     (hdr_adm_valid),
+      .sch_adm_ready     (sch_adm_ready),
+      .hdr_adm_mc        (hdr_adm_mc),
+      .hdr_code_pend     (hdr_code_pend),
+      .sch_code_rel_valid(sch_code_rel_valid),
+      .sch_code_rel_id   (sch_code_rel_id),
+      .sch_dec_valid     (1'b0),
+      .ldpc_dec_ready    (ldpc_dec_ready),
+      .sch_dec_desc      ('0),
+      .sch_dec_dir       ('0),
+      .sch_dec_icap      ('0),
+      .ldpc_rd_req       (ldpc_rd_req),
+      .sch_ldpc_rgnt     (1'b0),
+      .ldpc_rd_word      (ldpc_rd_word),
+      .sch_ldpc_rvalid   (1'b0),
+      .sch_ldpc_rdata    ('0),
+      .ldpc_wr_req       (ldpc_wr_req),
+      .sch_ldpc_wgnt     (1'b0),
+      .ldpc_wr_word      (ldpc_wr_word),
+      .ldpc_wr_data      (ldpc_wr_data),
+      .ldpc_done_valid   (ldpc_done_valid),
+      .ldpc_done_desc    (ldpc_done_desc),
+      .ldpc_done_iters   (ldpc_done_iters),
+      .ldpc_done_clocks  (ldpc_done_clocks),
+      .ldpc_done_synd_ok (ldpc_done_synd_ok),
+      .ldpc_done_crc_ok  (ldpc_done_crc_ok)
+  );
+
+  // CONFIGURATION BUS
+  function automatic int dir_word(input int e, input int w);
+    return 32'h1000 + 4 * e + w;
+  endfunction
+
+  task automatic cfg_begin(input bit write, input int addr, input logic [31:0] data);
+    cfg_ldpc_valid = 1'b1;
+    cfg_write = write;
+    cfg_addr = addr[DBD_CFG_AW-1:0];
+    cfg_wdata = data;
+  endtask
+
+  task automatic cfg_access(input bit write, input int addr, input logic [31:0] data, output bit err,
+                            output logic [31:0] rdata);
+    int guard = 0;
+    cfg_begin(write, addr, data);
+    tick();
+    while (!ldpc_cfg_ready) begin
+      tick();
+      if (++guard > 64) begin
+        fail($sformatf("no answer to %04h", addr));
+        break;
+      end
+    end
+    err   = ldpc_cfg_err;
+    rdata = ldpc_cfg_rdata;
+    tick();
+    cfg_ldpc_valid = 1'b0;
+    cfg_write = 1'b0;
+    tick();
+  endtask
+
+  task automatic cfg_wr(input int addr, input logic [31:0] data, input bit exp_err = 0);
+    bit err;
+    logic [31:0] r;
+    cfg_access(1'b1, addr, data, err, r);
+    if (err != exp_err) fail($sformatf("write %04h: error %0d, expected %0d", addr, err, exp_err));
+  endtask
+
+  task automatic cfg_rd(input int addr, output logic [31:0] data);
+    bit err;
+    cfg_access(1'b0, addr, 32'd0, err, data);
+    if (err) fail($sformatf("read %04h refused", addr));
+  endtask
+
+  task automatic use_check(input int exp, input string when);
+    logic [31:0] r;
+    cfg_rd(dir_word(CODE, 3), r);
+    if (r !== exp) fail($sformatf("DIR_USE %0d %s, expected %0d", r, when, exp));
+  endtask
+
+  function automatic logic [11:0] dir_base();
+    return ldpc_dir[CODE*DBD_DIR_W+DBD_DIR_BASE_LSB+:12];
+  endfunction
+
+  // EVENTS
+  task automatic admit_begin();
+    hdr_adm_valid = 1'b1;
+    sch_adm_ready = 1'b1;
+    hdr_adm_mc = '0;
+    hdr_adm_mc[DBD_MC_CODE_LSB+:DBD_CODE_W] = CODE[DBD_CODE_W-1:0];
+    hdr_adm_mc[DBD_MC_VALID_BIT] = 1'b1;
+  endtask
+
+  task automatic admit_end();
+    hdr_adm_valid = 1'b0;
+    sch_adm_ready = 1'b0;
+  endtask
+
+  task automatic release_code();
+    sch_code_rel_valid = 1'b1;
+    sch_code_rel_id = CODE[DBD_CODE_W-1:0];
+    tick();
+    sch_code_rel_valid = 1'b0;
+  endtask
+
+  task automatic load_code();
+    for (int a = BASE; a < BASE + EDGES; a++) cfg_wr(a, 32'h8000 | (a & 12'hFFF));
+    cfg_wr(dir_word(CODE, 0), BASE);
+    cfg_wr(dir_word(CODE, 2), EDGES);
+    cfg_wr(dir_word(CODE, 1), 4 | (24 << 8) | (12 << 16));
+    if (dir_base() !== BASE) fail($sformatf("ldpc_dir base %0d after loading, expected %0d", dir_base(), BASE));
+    use_check(0, "after loading");
+  endtask
+
+  // One write of addr, and one event (0 admission, 1 passing header) in clock first + lag, where first is
+  // the first cfg_ldpc_valid clock of the write.
+  task automatic meet(input bit header, input int addr, input logic [31:0] data, input int lag, output bit err,
+                      output int first, output int answer, output logic [11:0] base_seen);
+    bit answered = 1'b0;
+    cfg_begin(1'b1, addr, data);
+    first  = cycle;
+    answer = -1;
+    for (int j = 0; j <= SWEEP + 2; j++) begin
+      if (j == lag) begin
+        base_seen = dir_base();
+        if (header) hdr_code_pend[CODE] = 1'b1;
+        else admit_begin();
+      end
+      if (!answered && cfg_ldpc_valid && ldpc_cfg_ready) begin
+        answered = 1'b1;
+        answer = cycle;
+        err = ldpc_cfg_err;
+      end
+      tick();
+      if (j == lag && !header) admit_end();
+      if (answered && cycle == answer + 1) begin
+        cfg_ldpc_valid = 1'b0;
+        cfg_write = 1'b0;
+      end
+    end
+    if (!answered) fail($sformatf("write %04h not answered", addr));
+    tick(2);
+  endtask
+
+  task automatic event_end(input bit header);
+    if (header) begin
+      use_check(0, "with the header waiting");
+      hdr_code_pend[CODE] = 1'b0;
+      tick();
+    end else begin
+      use_check(1, "after the admission");
+      release_code();
+    end
+    use_check(0, "after the event ends");
+  endtask
+
+  // The event holds the code from its own clock, so a write carried out in that clock or later is refused.
+  // Where the write was taken, the directory copy seen in the event clock must already be the new one, or
+  // the burst would carry the old entry while the new one is in force.
+  task automatic sweep_directory(input bit header);
+    bit refused[SWEEP];
+    for (int lag = 0; lag < SWEEP; lag++) begin
+      bit err;
+      int first;
+      int answer;
+      logic [11:0] seen;
+      logic [11:0] previous = dir_base();
+      logic [11:0] value = 12'(BASE + 8 * (lag + 1) + (header ? 64 : 0));
+      logic [31:0] r;
+      meet(header, dir_word(CODE, 0), value, lag, err, first, answer, seen);
+      refused[lag] = err;
+      cfg_rd(dir_word(CODE, 0), r);
+      if (err) begin
+        if (r[11:0] !== previous || dir_base() !== previous)
+          fail($sformatf(
+               "lag %0d: refused DIR_BASE write changed the entry (%0d, ldpc_dir %0d, was %0d)",
+               lag,
+               r[11:0],
+               dir_base(),
+               previous
+               ));
+      end else begin
+        if (r[11:0] !== value || dir_base() !== value)
+          fail($sformatf(
+               "lag %0d: DIR_BASE write taken, entry %0d ldpc_dir %0d, expected %0d", lag, r[11:0], dir_base(), value));
+        if (seen !== value)
+          fail($sformatf(
+               "lag %0d: write taken although the %s in clock %0d saw the old base %0d (write from clock %0d, answer %0d)",
+               lag,
+               header ? "header" : "admission",
+               first + lag,
+               seen,
+               first,
+               answer
+               ));
+      end
+      $display("directory, %s %0d clocks after the write: %s, answer after %0d clocks",
+               header ? "header" : "admission", lag, err ? "refused" : "taken", answer - first);
+      event_end(header);
+    end
+    if (!refused[0]) fail("a directory write in the clock of the event was taken");
+    if (refused[SWEEP-1]) fail("a directory write long before the event was refused");
+    for (int lag = 1; lag < SWEEP; lag++)
+      if (refused[lag] && !refused[lag-1]) fail($sformatf("refused at lag %0d after taken at lag %0d", lag, lag - 1));
+    cfg_wr(dir_word(CODE, 0), BASE);
+  endtask
+
+  // The matrix write is carried out between its first valid clock and its answer.
+  task automatic sweep_matrix(input bit header);
+    bit refused[SWEEP];
+    for (int lag = 0; lag < SWEEP; lag++) begin
+      bit err;
+      int first;
+      int answer;
+      logic [11:0] seen;
+      logic [31:0] previous;
+      logic [31:0] value = 32'h4000 | (lag << 8) | (header ? 8'h80 : 8'h00);
+      logic [31:0] r;
+      cfg_rd(ROW, previous);
+      meet(header, ROW, value, lag, err, first, answer, seen);
+      refused[lag] = err;
+      cfg_rd(ROW, r);
+      if (err && r !== previous)
+        fail($sformatf("lag %0d: refused matrix write changed the row to %04h, was %04h", lag, r, previous));
+      if (!err && r !== value) fail($sformatf("lag %0d: matrix write taken, row %04h, expected %04h", lag, r, value));
+      if (!err && lag == 0)
+        fail($sformatf(
+             "lag %0d: matrix write taken with the %s in its first clock", lag, header ? "header" : "admission"));
+      if (err && first + lag > answer)
+        fail($sformatf(
+             "lag %0d: matrix write refused by a %s after its answer (clock %0d, answer %0d)",
+             lag,
+             header ? "header" : "admission",
+             first + lag,
+             answer
+             ));
+      $display("matrix, %s %0d clocks after the write: %s, answer after %0d clocks", header ? "header" : "admission",
+               lag, err ? "refused" : "taken", answer - first);
+      event_end(header);
+    end
+    for (int lag = 1; lag < SWEEP; lag++)
+      if (refused[lag] && !refused[lag-1]) fail($sformatf("refused at lag %0d after taken at lag %0d", lag, lag - 1));
+  endtask
+
+  // CASES
+  task automatic t_write_at_admission();
+    load_code();
+    sweep_directory(1'b0);
+    sweep_matrix(1'b0);
+  endtask
+
+  task automatic t_write_at_header();
+    load_code();
+    sweep_directory(1'b1);
+    sweep_matrix(1'b1);
+  endtask
+
+  task automatic t_admit_at_release();
+    load_code();
+    admit_begin();
+    tick();
+    admit_end();
+    use_check(1, "after one admission");
+
+    // a second admission and the release of the first in one clock
+    admit_begin();
+    sch_code_rel_valid = 1'b1;
+    sch_code_rel_id = CODE[DBD_CODE_W-1:0];
+    tick();
+    admit_end();
+    sch_code_rel_valid = 1'b0;
+    use_check(1, "after an admission and a release in one clock");
+    cfg_wr(ROW, 32'h1234, 1'b1);
+    cfg_wr(dir_word(CODE, 0), BASE, 1'b1);
+
+    release_code();
+    use_check(0, "after the last release");
+    cfg_wr(ROW, 32'h1234, 1'b0);
+    cfg_wr(dir_word(CODE, 0), BASE, 1'b0);
+  endtask
+
+  // RUN
+  string test_name;
+  string vectors;
+
+  initial begin
+    // the case is named by the seed, the last part of the run folder
+    test_name = "";
+    if ($value$plusargs("vectors=%s", vectors)) begin
+      for (int i = vectors.len() - 1; i >= 0; i--) begin
+        if (vectors[i] == "/") begin
+          test_name = vectors.substr(i + 1, vectors.len() - 1);
+          break;
+        end
+      end
+    end
+
+    rst_n = 0;
+    tick(3);
+    rst_n = 1;
+    tick(4);
+    case (test_name)
+      "write_at_admission": t_write_at_admission();
+      "write_at_header": t_write_at_header();
+      "admit_at_release": t_admit_at_release();
+      default: fail($sformatf("unknown case '%s'", test_name));
+    endcase
+    tick(10);
+    if (errors == 0) $display("PASS tb_meet_ldpc %s, %0d clocks", test_name, cycle);
+    else $display("FAIL tb_meet_ldpc %s, %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
