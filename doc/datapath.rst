@@ -30,7 +30,7 @@ Multipliers and accumulators
 ----------------------------
 
 Every multiplier and accumulator of the block is listed below with its pipeline stages.
-A multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in the next) unless the row says otherwise. An accumulator splits its add into a low and a high half with the carry registered between them.
+Unless the row says otherwise, a multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in the next), and an accumulator splits its add into a low and a high half with the carry registered between them.
 
 .. list-table::
    :header-rows: 1
@@ -86,7 +86,7 @@ A multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in 
      - 3
    * - det
      - power sums, even and odd (accumulator)
-     - 25 bits
+     - 25 bits, the step registered a clock before the add
      - 2
    * - det
      - squares of C and P, threshold eta P squared
@@ -98,7 +98,7 @@ A multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in 
      - 2
    * - det
      - Gardner integrator and position update (accumulators)
-     - 17 bits; 48 bits
+     - 17 bits saturating, its term registered a clock before the add; 48 bits, an 18-bit add that picks the high part or its increment registered a clock ahead
      - 2
    * - det
      - parabola fraction and divider
@@ -117,9 +117,9 @@ A multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in 
      - 27 x 14; 44 bits split 22 and 22
      - 2; 2
    * - lre
-     - phase-pass rotation and phase sum P
-     - 10 x 16; 33 bits split 17 and 16
-     - 2; 2
+     - phase-pass rotation, its even and odd phase accumulators, and phase sum P
+     - 10 x 16; 24 bits split 14 and 10; 33 bits split 17 and 16
+     - 2; 2; 2
    * - lre
      - frequency scale
      - 20 x 18
@@ -142,12 +142,16 @@ A multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in 
      - 2
    * - trk
      - preamble, pilot, header and burst sums (accumulators)
-     - 25 to 32 bits in halves
+     - 25 to 44 bits in halves
      - 2
    * - trk
-     - estimator products (magnitude, noise, square, Es/N0)
-     - 28 x 17, 33 x 10, 28 x 28, 20 x 16
-     - 2
+     - block powers of the preamble and the pilots: magnitude squares, then the preamble square times ``RC``
+     - 27 x 27 and 22 x 22; 54 x 19
+     - 2; 2
+   * - trk
+     - estimator products: magnitude sum times 39797, header magnitude squared, energy sum times 355444, ``n Q``, ``k T``, Es/N0 in dB
+     - 28 x 17, 27 x 27, 33 x 20, 45 x 10, 45 x 8, 20 x 16
+     - 2 each, inside the 13 clocks that follow the CORDIC
    * - trk
      - rotator step, products and gain
      - 16 x 17; 16 x 16; 18 x 17
@@ -170,7 +174,7 @@ A multiplier uses ``dbd_mult`` (two partial products in one clock, their sum in 
      - 2
    * - out
      - statistics counters, events of one clock summed first
-     - 128 x 32 bits
+     - 128 x 32 bits, the sum registered a clock before the add
      - 2
 
 A few adds stay in one clock because they are not accumulators or have no clock to spare:
