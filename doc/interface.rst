@@ -118,6 +118,7 @@ Reset
 
 There is one reset domain. While ``rst_n`` is low, and for two clocks after it rises, ``pready`` is low, every AXI valid and ``bready`` are low and ADC samples are ignored.
 Reset clears all control state: every carrier, VNO and MODCOD entry is disabled, every plan region is empty, every code directory entry is invalid and every counter is zero.
+After reset every register of region 0 reads 0, except ``ID``, ``STATUS`` (AXI_IDLE is set) and the ``VNO_STATUS`` of every VNO (DRAINED is set).
 RAM contents (plan, UW table, matrix, buffers) are undefined after reset until software writes them.
 An APB access that starts in the first clock in which ``pready`` can rise completes normally.
 

@@ -110,7 +110,10 @@
 #define DBD_LDPC_MTX_COL_MASK       (0x7Fu << 8)
 #define DBD_LDPC_MTX_EOL            (1u << 15)
 
-/* Every register resets to 0 except DBD_ID. */
+/* Region 0 registers read 0 after reset, except ID, STATUS and VNO_STATUS. AXI_IDLE and
+   DRAINED report idle state, so they read 1. */
 #define DBD_RESET_VALUE       0x00000000u
+#define DBD_STATUS_RESET      DBD_STATUS_AXI_IDLE
+#define DBD_VNO_STATUS_RESET  DBD_VNO_STATUS_DRAINED
 
 #endif
