@@ -259,7 +259,7 @@ A row whose test is not written yet says so and is also in the known-issues list
      - Parts of five units were in no layout run: the det acquisition engine (122,077 cells at its smallest setting), the det, mf, lre and trk tops with their macros, and the lre engine (665 lines, past the split guideline, 124,046 cells). The trk reader (682 lines of logic) was past the guideline too.
      - minor
      - The det correlator is split into its tap array and metric and the peak into its own module, and the det top holds only wiring. mf's control, lre's buffers and queue, and trk's symbol store move into their own modules, the lre engine becomes four modules under a wrapper, and the trk reader four stages. No register is added or removed.
-     - every ``unit`` seed of det, mf, lre and trk; ``top one_carrier_qpsk`` and ``mixed_rates``; the M12 and M13 proofs; a Yosys equivalence check of the trk reader split
+     - every ``unit`` seed of det, mf, lre and trk; ``top one_carrier_qpsk`` and ``mixed_rates``; the M12 and M13 proofs; a Yosys equivalence check of the trk reader split, run once when the split was made and not kept as a make target
    * - DR-50
      - The hdr layout had -0.01 ns after global routing on a path from the ``cfg_hdr_dmax`` input through the distance check, the pass decision and the pending-code count to the ``hdr_code_pend`` output. A path from an input straight to an output gets only the 40% of the period that the two port budgets leave.
      - minor
