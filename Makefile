@@ -40,9 +40,11 @@ lint:
 	exit $$status
 
 # ELABORATION
+# Any warning of the log fails unless syn/elab_waivers.txt waives it with its reason.
 elab:
 	@mkdir -p build/elab
 	yosys -q -l build/elab/yosys.log -c syn/elab.tcl
+	@scripts/check_warnings.sh syn/elab_waivers.txt -- build/elab/yosys.log || { echo "FAIL elab: warnings"; exit 1; }
 
 # TESTS
 # Coverage counters are built in by default, so make coverage can report this run's data.
