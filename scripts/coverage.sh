@@ -39,8 +39,11 @@ if [ ${#data[@]} = 0 ]; then
   echo "FAIL coverage: no run wrote coverage data"
   exit 1
 fi
-verilator_coverage --write "$out/merged.dat" "${data[@]}" || { echo "FAIL coverage: merge"; exit 1; }
-verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" >/dev/null 2>&1
+verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1 ||
+  { cat "$out/merge.log"; echo "FAIL coverage: merge"; exit 1; }
+verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" >"$out/annotate.log" 2>&1
+warnings=0
+scripts/check_warnings.sh -- "$out/merge.log" "$out/annotate.log" || warnings=1
 
 # REPORT
 COVERAGE_SECONDS=$(($(date +%s) - start)) python3 - "$out" <<'EOF'
@@ -300,3 +303,6 @@ print('\n'.join(report[:report.index('Holes by unit: missed line runs, largest f
 print(report[-1])
 sys.exit(1 if errors else 0)
 EOF
+report=$?
+[ $warnings = 0 ] || { echo "FAIL coverage: warnings"; exit 1; }
+exit $report

@@ -64,6 +64,15 @@ while read -r index kind name seed rest; do
   printf '%-5s %-28s %-16s %-22s %5s s  %s\n' "$kind" "$name" "$seed" "${plusargs% }" "$seconds" "$result" | tee -a "$summary"
 done < <(grep -v -E '^\s*(#|$)' dv/tests.txt | nl -ba -w4 -s' ')
 
+# WARNINGS
+# Every Verilator build of this run and every test log, which carries the warnings of its
+# simulation and model runs. None is waived, and dv/dbd_sim.vlt holds the build settings that avoid them.
+logs=(build/results/*.log)
+for build in $(grep -v -E '^\s*(#|$)' dv/tests.txt | awk '$1 == "unit" { print $2 } $1 == "top" { print "top" }' | sort -u); do
+  if [ "$COVERAGE" = 1 ]; then logs+=("build/$build/obj_cov/build.log"); else logs+=("build/$build/build.log"); fi
+done
+scripts/check_warnings.sh -- "${logs[@]}" || { echo "FAIL test: warnings"; status=1; }
+
 # The coverage report reuses this run's data only while the sources are unchanged.
 if [ "$COVERAGE" = 1 ]; then
   mkdir -p build/coverage

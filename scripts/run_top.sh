@@ -30,17 +30,18 @@ PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out
   || { tail -20 "$out/model.log"; echo "FAIL top $scenario: model"; exit 1; }
 
 # one build shared by every scenario, guarded against parallel runs
+# Lint and style warnings are left to make lint, and any other build warning fails make test.
 . scripts/ccache_env.sh
 (
   flock 9
-  # rebuild when the sources differ from the last build, whatever the file times say
-  digest=$(cat $(cat rtl/dbd_top.f dv/top/tb.f) rtl/include/*.vh | md5sum | cut -d" " -f1)
+  # rebuild when the sources or this script differ from the last build, whatever the file times say
+  digest=$(cat $(cat rtl/dbd_top.f dv/top/tb.f) rtl/include/*.vh dv/dbd_sim.vlt scripts/run_top.sh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_top" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
     rm -f "$obj/sources.md5"
     verilator --binary --timing --assert -j "$(nproc)" -O2 \
-      -Wno-fatal -Wno-lint -Wno-style \
+      -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --x-assign unique --x-initial unique "${cov_build[@]}" \
-      -Irtl/include -Idv/common \
+      -Irtl/include -Idv/common dv/dbd_sim.vlt \
       --top-module tb_top -Mdir "$obj" \
       -f rtl/dbd_top.f -f dv/top/tb.f \
       >"$build_log" 2>&1 || { tail -40 "$build_log"; echo "FAIL top: build"; exit 1; }
@@ -58,6 +59,8 @@ sim_status=0
 "$obj/Vtb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$out" "${cov_run[@]}" "${port_log[@]}" \
   >run.log 2>&1 || sim_status=$?
 tail -5 run.log
+# warnings of the model and the run into the test log, where make test looks for them
+grep -h -E '%Warning|[Ww]arning:' model.log run.log || true
 [ "${COVERAGE:-}" = 1 ] && echo "coverage data: $out/coverage.dat"
 [ "$sim_status" = 0 ] || { echo "FAIL top $scenario: simulator exit $sim_status"; exit 1; }
 grep -q "^PASS" run.log || { echo "FAIL top $scenario"; exit 1; }
@@ -66,5 +69,6 @@ if [ ${#port_log[@]} -ne 0 ]; then
   PYTHONPATH=$root/dv/model python3 -m dbd_model.check --out "$out" >"$out/check.log" 2>&1 ||
     { tail -20 "$out/check.log"; echo "FAIL top $scenario: check exit"; exit 1; }
   tail -3 "$out/check.log"
+  grep -E '%Warning|[Ww]arning:' "$out/check.log" || true
   grep -q "^PASS check" "$out/check.log" || { echo "FAIL top $scenario: check"; exit 1; }
 fi

@@ -98,7 +98,9 @@ module dbd_axi_mem #(
   } beat_t;
   beat_t w_queue[$];
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // A plain always, because the burst count, the queues and the memory are also set by the
+  // initial block and by clear(), which always_ff does not allow (Verilator MULTIDRIVEN).
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_index <= 0;
     end else begin
