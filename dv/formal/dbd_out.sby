@@ -15,8 +15,10 @@ reach: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I . dbd_ram_1r1w.v dbd_out_apb.v dbd_out_regs_free.v dbd_out_stats.v dbd_out_ring.v dbd_out_rec.v dbd_out_track.v dbd_out_axi.v dbd_out.v dbd_out_formal.sv --top dbd_out_formal
-prep -top dbd_out_formal
+# The outputs of the free register stand-in are undriven. They are made free before prep, whose
+# check would otherwise report each of them.
 setundef -undriven -anyseq
+prep -top dbd_out_formal
 memory_map
 opt -full
 techmap

@@ -95,6 +95,7 @@ module dbd_out_formal (
       .cfg_car_rbase   (),
       .cfg_car_rsize   (),
       .cfg_car_loop    (),
+      .cfg_car_fdelay  (),
       .cfg_vno_en      (),
       .cfg_vno_quota   (),
       .cfg_vno_quantum (),

@@ -76,4 +76,13 @@ failed=0
   printf 'elapsed %d s on %d jobs\n' "$elapsed" "$jobs"
 } | tee "$out/summary.txt"
 grep -q -v '^[^ ]* [^ ]* *PASS\|^elapsed' "$out/summary.txt" && failed=1
+
+# WARNINGS
+# sby logs and the yosys logs of every task, against the waivers of dv/formal/waivers.txt
+logs=()
+for entry in "${tasks[@]}"; do
+  set -- $entry
+  logs+=("build/formal/$2_$3.log" build/formal/"$2_$3"/model/*.log)
+done
+scripts/check_warnings.sh dv/formal/waivers.txt -- "${logs[@]}" || { echo "FAIL formal: warnings"; failed=1; }
 exit $failed
