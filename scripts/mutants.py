@@ -6,6 +6,7 @@ A survivor passes only when its proof dv/mutants/ID.eqy passes or its row carrie
 scripts/mutants.py --apply ID DIR writes the mutated file under DIR and DIR/UNIT.f for a proof.
 """
 import concurrent.futures
+import glob
 import os
 import shutil
 import signal
@@ -147,6 +148,16 @@ def main():
             if result in ('survived', 'survived (proof failed)', 'no build', 'no run', 'line gone'):
                 bad += 1
             print('%s\t%s\t%s\t%s' % (row['id'], row['unit'], row['test'], result), flush=True)
+    # Warnings of the proofs that ran, against their waivers and those of the slang frontend
+    logs = []
+    for row in selected:
+        if os.path.exists(os.path.join(WORK, row['id'], 'eqy.txt')):
+            logs.append(os.path.join(WORK, row['id'], 'eqy.txt'))
+            logs += sorted(glob.glob(os.path.join(ROOT, 'build', 'eqy', row['id'], '*.log')))
+    waiver_files = [os.path.join(ROOT, 'dv', 'mutants', 'waivers.txt'), os.path.join(ROOT, 'syn', 'elab_waivers.txt')]
+    if logs and subprocess.run([os.path.join(ROOT, 'scripts', 'check_warnings.sh')] + waiver_files + ['--'] + logs).returncode:
+        print('mutants: warnings in the proofs')
+        bad += 1
     print('mutants: %d run, %d not killed, proved or waived' % (len(selected), bad))
     return 1 if bad else 0
 
