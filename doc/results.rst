@@ -403,15 +403,15 @@ CI targets
    * - ``make lint``
      - Verilator ``-Wall`` and slang ``-Weverything`` on ``rtl/dbd_top.f``, every unit file list and the top with the RAM wrappers on SRAM macros (``DBD_SRAM_MACROS``, as laid out). Any warning fails. Waivers are only in ``rtl/dbd_lint.vlt``, ``rtl/dbd_lint_slang.f`` and ``rtl/dbd_lint_slang_macros.f``, one reason each.
    * - ``make elab``
-     - Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net.
+     - Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net. Any warning of its log fails too, unless ``syn/elab_waivers.txt`` waives it with its reason.
    * - ``make test``
-     - Every line of ``dv/tests.txt``: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (``COVERAGE=0`` leaves them out). The first test of every build starts first, then the top-level runs.
+     - Every line of ``dv/tests.txt``: unit and top-level tests, self-checking against the model, assertions on, random initial state, with coverage counters (``COVERAGE=0`` leaves them out). The first test of every build starts first, then the top-level runs. A warning of a Verilator build or of a test log fails the run. None is waived, and ``dv/dbd_sim.vlt`` holds the build settings that avoid them.
    * - ``make coverage``
-     - The line, branch and cover-point counts of the last ``make test``, merged into ``build/coverage/report.txt``. The tests run again first when the sources changed since. It fails on a cover point of the top or of a unit checker without a hit unless ``dv/cover_holes.txt`` lists it.
+     - The line, branch and cover-point counts of the last ``make test``, merged into ``build/coverage/report.txt``. The tests run again first when the sources changed since. It fails on a cover point of the top or of a unit checker without a hit unless ``dv/cover_holes.txt`` lists it, and on any warning of ``verilator_coverage``.
    * - ``make formal``
-     - SymbiYosys proofs of the scheduler and output units, two tasks at a time, the three longest first.
+     - SymbiYosys proofs of the scheduler and output units, two tasks at a time, the three longest first. A warning of the sby or yosys logs fails unless ``dv/formal/waivers.txt`` waives it with its reason.
    * - ``make mutants``
-     - The 30 planted faults of ``dv/mutants.tsv``, each applied to a copy and run against its test, one mutant per core at once, those with a proof first, the copies sharing one ccache cache.
+     - The 30 planted faults of ``dv/mutants.tsv``, each applied to a copy and run against its test, one mutant per core at once, those with a proof first, the copies sharing one ccache cache. A warning of an eqy proof fails unless ``dv/mutants/waivers.txt`` or ``syn/elab_waivers.txt`` waives it.
    * - ``make model``
      - The frequency target and the decoding loss of the ten default codes on the model, outside CI (about 30 to 75 minutes on 2 workers, depending on the load of the machine, section Decoding loss).
 
