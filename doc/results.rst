@@ -2,7 +2,7 @@ Results
 =======
 
 Every figure below names the make target that measured it.
-The CI figures are of commit ``e2c8c7b``, whose RTL, testbenches, model and scripts are those of this revision.
+The CI figures are of commit ``e2c8c7b``, whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
 The requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged on ``e2c8c7b``.
 Between the two, trk fetches its estimate sums at the CORDIC output with every trk seed bit-exact, ldpc takes a min-sum offset per layer with the eight codes that keep offset 1 decoding as before (DR-57), and the random scenarios aim headers to force overruns after admission.
 Where this note says "the revision before", it means the revision before the one of commit ``5837981``.
@@ -373,10 +373,10 @@ The DROP that the 'bus error' drop sets in ``irq_bus_error_sweep`` is masked and
 
 At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.
 
-We found two weaknesses by reading the testbenches and scripts and have not fixed them:
+We found a weakness by reading the testbenches and scripts and have not fixed it: ``target_isolation_no_loss`` checks only B's losses (section Targets).
 
-* ``target_isolation_no_loss`` checks only B's losses (section Targets).
-* A number field of the top-level vector files that starts with hex digits and then holds other characters (``12g4``) is read as far as the digits.
+The top-level testbench checks every field of the vector files whole against the number format that reads it, so a field such as ``12g4`` fails the run with its file, line and field number.
+This check came after the CI run, and it was run on ``one_carrier_qpsk`` and ``target_isolation`` and on copies of their files with one field corrupted, not on the other scenarios.
 
 The ``meet_*`` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
 

@@ -8,6 +8,8 @@ module dbd_adc_bfm #(
     output logic          sample_tick,  // a stimulus line is on the ports
     output logic          sample_mark   // its strobe column
 );
+  import dbd_vector_pkg::chomp;
+  import dbd_vector_pkg::count_fields;
 
   // KNOBS
   // Gap clocks are inserted between stimulus lines and carry no sample, so the stream of lines and
@@ -33,7 +35,7 @@ module dbd_adc_bfm #(
   end
 
   function automatic void fail(string text);
-    $display("FAIL adc_bfm: %s (line %0d)", text, line);
+    $display("FAIL adc_bfm: %s (%0d lines played)", text, line);
     errors++;
   endfunction
 
@@ -51,32 +53,24 @@ module dbd_adc_bfm #(
     $display("adc_bfm: gaps before %0d%% of the lines, up to %0d clocks, seed %s", percent, gap_longest, seed_name);
   endtask
 
-  function automatic int count_fields(input string text);
-    int count = 0;
-    bit in_field = 0;
-    for (int c = 0; c < text.len(); c++) begin
-      bit blank = text[c] == " " || text[c] == "\t" || text[c] == "\n" || text[c] == "\r";
-      if (!blank && !in_field) count++;
-      in_field = !blank;
-    end
-    return count;
-  endfunction
-
   // Reads the line "percent longest seed_name" from a file that the scenario writes only when it asks for gaps.
   task automatic load_gaps(input string path);
     int fd;
     int lines = 0;
+    int number = 0;
     int unsigned percent, longest;
     string seed_name;
     string text;
+    string problem;
     fd = $fopen(path, "r");
     if (fd == 0) return;
     while ($fgets(text, fd)) begin
+      number++;
       if (count_fields(text) == 0) continue;
       lines++;
-      if (lines > 1) fail({"more than one gap line in ", path});
-      else if (count_fields(text) != 3 || $sscanf(text, "%d %d %s", percent, longest, seed_name) != 3)
-        fail({"unreadable gap line in ", path});
+      problem = dbd_vector_pkg::field_problem(text, $sscanf(text, "%d %d %s", percent, longest, seed_name), "%d %d %s");
+      if (lines > 1) fail($sformatf("%s line %0d: more than one gap line", path, number));
+      else if (problem != "") fail($sformatf("%s line %0d: %s", path, number, problem));
       else set_gaps(percent, longest, seed_name);
     end
     $fclose(fd);
@@ -95,9 +89,11 @@ module dbd_adc_bfm #(
   // One line per clock: valid, I, Q and the superframe strobe, in hex.
   task automatic play(input string path);
     int fd;
+    int number = 0;
     int v, i, q, s;
     string text;
     string word;
+    string problem;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail({"no ", path});
@@ -106,9 +102,11 @@ module dbd_adc_bfm #(
     end
     // Line by line, so that a short line fails instead of taking the fields of the next one.
     while ($fgets(text, fd)) begin
+      number++;
       if ($sscanf(text, "%s", word) != 1) continue;
-      if ($sscanf(text, "%h %h %h %h", v, i, q, s) != 4 || count_fields(text) != 4) begin
-        fail({"unreadable stimulus line ", text});
+      problem = dbd_vector_pkg::field_problem(text, $sscanf(text, "%h %h %h %h", v, i, q, s), "%h %h %h %h");
+      if (problem != "") begin
+        fail($sformatf("%s line %0d: %s: %s", path, number, problem, dbd_vector_pkg::chomp(text)));
         break;
       end
       if (gap_percent != 0 && $unsigned($random(gap_state)) % 100 < gap_percent) begin

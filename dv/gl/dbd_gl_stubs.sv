@@ -17,7 +17,9 @@ module dbd_gl_top_checker;
     int unsigned opened[NVNO];
     string line;
     string word;
+    string problem;
     int lines;
+    int number;
     for (int n = 0; n < NVNO; n++) begin
       windows_issued[n] = 0;
       opened[n] = 0;
@@ -26,11 +28,14 @@ module dbd_gl_top_checker;
     fd = $fopen({vectors, "/stats.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL gl: no stats.txt for the window counts");
     // line by line, and every line read, so that no counter is left out of the window counts
-    lines = 0;
+    lines  = 0;
+    number = 0;
     while ($fgets(line, fd)) begin
+      number++;
       if ($sscanf(line, "%s", word) != 1) continue;
-      if ($sscanf(line, "%h %h %h", v, k, value) != 3 || v >= NVNO)
-        $fatal(1, "FAIL gl: unreadable stats.txt line %s", line);
+      problem = dbd_vector_pkg::field_problem(line, $sscanf(line, "%h %h %h", v, k, value), "%h %h %h");
+      if (problem == "" && v >= NVNO) problem = $sformatf("VNO %0d of %0d", v, NVNO);
+      if (problem != "") $fatal(1, "FAIL gl: stats.txt line %0d: %s: %s", number, problem, dbd_vector_pkg::chomp(line));
       lines++;
       if (k == 0) opened[v] = value;
       if (k >= FIRST_END && k <= LAST_END) windows_issued[v] += value;

@@ -1,3 +1,4 @@
+dv/common/dbd_vector_pkg.sv
 dv/common/dbd_adc_bfm.sv
 dv/common/dbd_timer_bfm.sv
 dv/common/dbd_apb_bfm.sv

@@ -1,6 +1,8 @@
 // Top-level testbench: model stimulus in, AXI records and statistics checked.
 `timescale 1ns / 1ps
 module tb_top;
+  import dbd_vector_pkg::chomp;
+  import dbd_vector_pkg::count_fields;
 
   localparam int NVNO = 8;
   localparam real CLK_HALF_NS = 6.25;
@@ -166,30 +168,13 @@ module tb_top;
 
   // VECTOR LINES
   // Vector files are read a line at a time, because $fscanf runs on into the next line when one is short.
-  function automatic int count_fields(input string line);
-    int count = 0;
-    bit in_field = 0;
-    for (int c = 0; c < line.len(); c++) begin
-      bit blank = line[c] == " " || line[c] == "\t" || line[c] == "\n" || line[c] == "\r";
-      if (!blank && !in_field) count++;
-      in_field = !blank;
-    end
-    return count;
-  endfunction
-
-  function automatic string chomp(input string line);
-    int last = line.len() - 1;
-    while (last >= 0 && (line[last] == "\n" || line[last] == "\r")) last--;
-    return last < 0 ? "" : line.substr(0, last);
-  endfunction
-
-  // A line must hold exactly the fields of its kind, every one parsed. A bad line fails the run and is not
+  // A line must hold exactly the fields of its format, each one whole. A bad line fails the run and is not
   // acted on, so no field is left at an old value.
-  function automatic bit line_fields(input string line, input int parsed, input int want, input string file);
-    int found = count_fields(line);
-    if (parsed == want && found == want) return 1;
-    if (found != want) fail($sformatf("%s: %0d fields where %0d are needed: %s", file, found, want, chomp(line)));
-    else fail($sformatf("%s: unreadable field in %s", file, chomp(line)));
+  function automatic bit line_fields(input string file, input int number, input string line, input int parsed,
+                                     input string format);
+    string problem = dbd_vector_pkg::field_problem(line, parsed, format);
+    if (problem == "") return 1;
+    fail($sformatf("%s line %0d: %s: %s", file, number, problem, chomp(line)));
     return 0;
   endfunction
 
@@ -247,15 +232,17 @@ module tb_top;
   task automatic load_time_base();
     int fd;
     int lines = 0;
+    int number = 0;
     string line;
     logic [47:0] value;
     fd = $fopen({vectors, "/timestamp.txt"}, "r");
     if (fd == 0) return;
     while ($fgets(line, fd)) begin
+      number++;
       if (count_fields(line) == 0) continue;
       lines++;
-      if (lines > 1) fail($sformatf("timestamp.txt: more than one line: %s", chomp(line)));
-      else if (line_fields(line, $sscanf(line, "%h", value), 1, "timestamp.txt")) timer.load(value);
+      if (lines > 1) fail($sformatf("timestamp.txt line %0d: more than one value: %s", number, chomp(line)));
+      else if (line_fields("timestamp.txt", number, line, $sscanf(line, "%h", value), "%h")) timer.load(value);
     end
     $fclose(fd);
     if (lines == 0) fail("timestamp.txt holds no value");
@@ -615,6 +602,7 @@ module tb_top;
   task automatic run_script();
     int fd;
     int operations = 0;
+    int number = 0;
     int parsed;
     string line;
     string op;
@@ -627,22 +615,24 @@ module tb_top;
       return;
     end
     while ($fgets(line, fd)) begin
+      number++;
       if ($sscanf(line, "%s", op) != 1) continue;
       operations++;
       case (op)
         "W", "WE": begin
-          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, a, d), "%s %h %h")) continue;
           apb.write(a[19:0], d, op == "WE", error);
           if (error === 1'b0) follow_ring(a[19:0], d);
         end
         "R": begin
-          if (!line_fields(line, $sscanf(line, "%s %h %h %h", op, a, d, m), 4, "apb.txt")) continue;
+          parsed = $sscanf(line, "%s %h %h %h", op, a, d, m);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h")) continue;
           apb.read(a[19:0], rdata);
           checks++;
           if ((rdata & m) !== (d & m)) fail($sformatf("APB read %h = %h, expected %h under %h", a, rdata, d, m));
         end
         "T": begin
-          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           last_t_line = a;
           while (adc.line < a && !adc.done) begin
             @(posedge clk);
@@ -654,16 +644,16 @@ module tb_top;
           end
         end
         "WX": begin
-          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, a, d), "%s %h %h")) continue;
           apb.transfer(1'b1, a[19:0], d, 4'hf, rdata, error);
         end
         "CONSUME": begin
-          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           apb.read(20'h00420 + a * 20'h40, rdata);
           apb.write(20'h00424 + a * 20'h40, {16'h0, rdata[15:0]}, 1'b0, error);
         end
         "RST": begin
-          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           rst_n <= 1'b0;
           repeat (a) @(posedge clk);
           memory.clear();
@@ -671,37 +661,38 @@ module tb_top;
           read_id();
         end
         "READY": begin
-          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           memory.ready_pct = a;
         end
         "STALL": begin
-          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, a, d), "%s %h %h")) continue;
           memory.stall_until[a] = memory.clock_count + d;
         end
         "BERR": begin
-          if (!line_fields(line, $sscanf(line, "%s %h %h", op, a, d), 3, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, a, d), "%s %h %h")) continue;
           memory.error_next[a] = d;
         end
         "HOLD": begin
           // responses of an ID held until an op releases them
-          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           memory.stall_until[a] = '1;
         end
         "WAIT": begin
-          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           repeat (a) @(posedge clk);
         end
         "P": begin
-          if (!line_fields(line, $sscanf(line, "%s %h %h %h", op, a, d, m), 4, "apb.txt")) continue;
+          parsed = $sscanf(line, "%s %h %h %h", op, a, d, m);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h")) continue;
           poll(a[19:0], d, m);
         end
         "IRQALLOW": begin
-          if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           irq_allowed  = a[7:0];
           irq_reported = '0;
         end
         "IRQ": begin
-          if (!line_fields(line, $sscanf(line, "%s %h %h", op, d, m), 3, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, d, m), "%s %h %h")) continue;
           checks++;
           if ((irq & m[7:0]) !== (d[7:0] & m[7:0]))
             fail($sformatf("irq %h, expected %h under %h", irq, d[7:0], m[7:0]));
@@ -709,13 +700,14 @@ module tb_top;
         "WI": begin
           int unsigned irq_before, irq_after;
           parsed = $sscanf(line, "%s %h %h %h %h", op, a, d, irq_before, irq_after);
-          if (!line_fields(line, parsed, 5, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h")) continue;
           write_irq(a[19:0], d, irq_before[7:0], irq_after[7:0]);
         end
         "SWEEP": begin
           int unsigned n;
           int j;
-          if (!line_fields(line, $sscanf(line, "%s %h %h %h %h %d", op, a, n, m, d, j), 6, "apb.txt")) continue;
+          parsed = $sscanf(line, "%s %h %h %h %h %d", op, a, n, m, d, j);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h %d")) continue;
           sweep(a, n, m[19:0], d, j);
         end
         "SWEEPCOVER": begin
@@ -724,7 +716,7 @@ module tb_top;
           int lo, hi;
           string name;
           parsed = $sscanf(line, "%s %h %h %h %d %d", op, kind, value, init, lo, hi);
-          if (!line_fields(line, parsed, 6, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %d %d")) continue;
           if (kind != 0) name = "VNO_IRQ_MASK";
           else name = "VNO_STATUS";
           for (int k = lo; k <= hi; k++) begin
@@ -736,7 +728,7 @@ module tb_top;
         end
         "IRQFIX": begin
           // from now on the lines under m must stay at d in every clock
-          if (!line_fields(line, $sscanf(line, "%s %h %h", op, m, d), 3, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, m, d), "%s %h %h")) continue;
           irq_fix_mask = m[7:0];
           irq_fix_value = d[7:0];
           irq_fix_reported = 1'b0;
@@ -745,7 +737,7 @@ module tb_top;
           int unsigned kind, v, n, b, cmp;
           int j;
           parsed = $sscanf(line, "%s %h %h %h %h %h %h %h %d", op, kind, v, n, b, cmp, a, d, j);
-          if (!line_fields(line, parsed, 9, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h %h %h %h %d")) continue;
           sweep_event(kind, v, n, b, cmp[2:0], a[19:0], d, j);
         end
         "SWEEPECOVER": begin
@@ -754,7 +746,7 @@ module tb_top;
           int lo, hi;
           string name;
           parsed = $sscanf(line, "%s %h %h %h %h %h %d %d", op, kind, b, is_mask, value, init, lo, hi);
-          if (!line_fields(line, parsed, 8, "apb.txt")) continue;
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h %h %d %d")) continue;
           if (is_mask != 0) name = "VNO_IRQ_MASK";
           else name = "VNO_STATUS";
           for (int k = lo; k <= hi; k++) begin
@@ -764,7 +756,7 @@ module tb_top;
                              value, init, k < 0 ? "-" : "+", k < 0 ? -k : k));
           end
         end
-        default: fail($sformatf("unknown script operation %s", op));
+        default: fail($sformatf("apb.txt line %0d: unknown operation %s", number, op));
       endcase
     end
     $fclose(fd);
@@ -785,6 +777,7 @@ module tb_top;
   task automatic load_rings();
     int fd;
     int fields;
+    int number = 0;
     string line;
     int unsigned v, base, log2n, stride, first, k;
     fd = $fopen({vectors, "/ring.txt"}, "r");
@@ -794,12 +787,16 @@ module tb_top;
     end
     while ($fgets(line, fd)) begin
       string word;
-      // a blank line holds no ring; any other line must give at least VNO, base, size and stride
+      number++;
+      // a blank line holds no ring; any other line gives VNO, base, size, stride and the first record,
+      // which may be left out for a ring taken from the start
       if ($sscanf(line, "%s", word) != 1) continue;
       first  = 0;
       fields = $sscanf(line, "%h %h %h %h %h", v, base, log2n, stride, first);
-      if (fields < 4 || fields != count_fields(line) || v >= NVNO) begin
-        fail($sformatf("ring.txt: unreadable line %s", chomp(line)));
+      if (!line_fields("ring.txt", number, line, fields, count_fields(line) == 4 ? "%h %h %h %h" : "%h %h %h %h %h"))
+        continue;
+      if (v >= NVNO) begin
+        fail($sformatf("ring.txt line %0d: VNO %0d of %0d: %s", number, v, NVNO, chomp(line)));
         continue;
       end
       k = ring_count[v];
@@ -841,6 +838,21 @@ module tb_top;
     return value;
   endfunction
 
+  // Empty for a good line of records.txt or candidates.txt: the mask, or VNO, sequence number and at least
+  // the eight metadata words, every field after MASK in hex.
+  function automatic string record_problem(input string tokens[$]);
+    string problem;
+    if (tokens[0] == "MASK") begin
+      if (tokens.size() != 9) return $sformatf("MASK line with %0d of 8 words", tokens.size() - 1);
+      return dbd_vector_pkg::hex_fields_problem(tokens, 1);
+    end
+    if (tokens.size() < 10) return $sformatf("record line with %0d fields", tokens.size());
+    problem = dbd_vector_pkg::hex_fields_problem(tokens, 0);
+    if (problem != "") return problem;
+    if (tokens[0].atohex() >= NVNO) return $sformatf("VNO %s of %0d", tokens[0], NVNO);
+    return "";
+  endfunction
+
   longint unsigned ring_iterations[NVNO];  // iteration fields of the records read back
   int unsigned ring_records[NVNO];
   real esno_sum = 0.0;  // Es/N0 fields of the records read back, in dB
@@ -852,6 +864,7 @@ module tb_top;
   task automatic check_records(input bit count_only);
     int fd;
     int code;
+    int number = 0;
     string line;
     logic [63:0] mask[8];
     int unsigned records = 0;
@@ -862,24 +875,19 @@ module tb_top;
       return;
     end
     while ($fgets(line, fd)) begin
-      string tokens[$];
-      int start = 0;
-      for (int c = 0; c <= line.len(); c++) begin
-        if (c == line.len() || line[c] == " " || line[c] == "\n") begin
-          if (c > start) tokens.push_back(line.substr(start, c - 1));
-          start = c + 1;
-        end
-      end
+      string tokens  [$];
+      string problem;
+      number++;
+      dbd_vector_pkg::split(line, tokens);
       if (tokens.size() == 0) continue;
+      // the file is read twice, so a bad line is reported on the counting pass only
+      problem = record_problem(tokens);
+      if (problem != "") begin
+        if (count_only) fail($sformatf("records.txt line %0d: %s", number, problem));
+        continue;
+      end
       if (tokens[0] == "MASK") begin
-        if (tokens.size() != 9) begin
-          fail($sformatf("records.txt: MASK line with %0d of 8 words", tokens.size() - 1));
-          continue;
-        end
         for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
-      end else if (tokens.size() < 10) begin
-        // VNO, sequence number and at least the eight metadata words
-        fail($sformatf("records.txt: record line with %0d fields", tokens.size()));
       end else begin
         int unsigned v, seq;
         int version;
@@ -963,10 +971,16 @@ module tb_top;
       string line;
       string word;
       int lines = 0;
+      int number = 0;
       // one counter a line, read line by line so that a short line cannot borrow the fields of the next
       while ($fgets(line, fd)) begin
+        number++;
         if ($sscanf(line, "%s", word) != 1) continue;
-        if (!line_fields(line, $sscanf(line, "%h %h %h", v, k, value), 3, "stats.txt")) continue;
+        if (!line_fields("stats.txt", number, line, $sscanf(line, "%h %h %h", v, k, value), "%h %h %h")) continue;
+        if (v >= NVNO || k >= 16) begin
+          fail($sformatf("stats.txt line %0d: no counter %0d of VNO %0d: %s", number, k, v, chomp(line)));
+          continue;
+        end
         lines++;
         apb.read(20'h00800 + v * 20'h40 + k * 4, rdata);
         checks++;
@@ -1065,31 +1079,32 @@ module tb_top;
   task automatic load_target();
     int fd;
     int lines = 0;
+    int number = 0;
+    int parsed;
     string line;
     string kind;
     fd = $fopen({vectors, "/target.txt"}, "r");
     if (fd == 0) return;
     while ($fgets(line, fd)) begin
+      number++;
       if ($sscanf(line, "%s", kind) != 1) continue;
       lines++;
       if (lines > 1) begin
-        fail($sformatf("target.txt: more than one line: %s", chomp(line)));
+        fail($sformatf("target.txt line %0d: more than one target: %s", number, chomp(line)));
         continue;
       end
       if (kind == "throughput" || kind == "esno") begin
-        if (!line_fields(line, $sscanf(line, "%s %d %d %d %d", kind, target_bursts, target_first, target_last,
-                                       target_esno), 5, "target.txt"))
-          continue;
+        parsed = $sscanf(line, "%s %d %d %d %d", kind, target_bursts, target_first, target_last, target_esno);
+        if (!line_fields("target.txt", number, line, parsed, "%s %d %d %d %d")) continue;
       end else if (kind == "isolation") begin
-        int parsed;
         parsed = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d", kind, target_bursts, target_first, target_last,
                          target_vno[0], target_vno[1], target_window, target_step, target_tolerance, target_cap,
                          target_windows);
-        if (!line_fields(line, parsed, 11, "target.txt")) continue;
+        if (!line_fields("target.txt", number, line, parsed, "%s %d %d %d %d %d %d %d %d %d %d")) continue;
         // the aggressor's admissions hang on decoder timing, so its records are matched, not counted
         unchecked[target_vno[0]] = 1;
       end else begin
-        fail({"target.txt: unknown target ", kind});
+        fail($sformatf("target.txt line %0d: unknown target %s", number, kind));
         continue;
       end
       target_kind = kind;
@@ -1140,6 +1155,7 @@ module tb_top;
   // most once, and on each carrier the records keep their burst order.
   task automatic check_candidates(input int unsigned v, input int unsigned count, output int unsigned matched);
     int fd;
+    int number = 0;
     string line;
     string cand_line[$];
     logic [18:0] cand_key[$];
@@ -1155,23 +1171,18 @@ module tb_top;
       return;
     end
     while ($fgets(line, fd)) begin
-      string tokens[$];
-      int start = 0;
-      for (int c = 0; c <= line.len(); c++) begin
-        if (c == line.len() || line[c] == " " || line[c] == "\n") begin
-          if (c > start) tokens.push_back(line.substr(start, c - 1));
-          start = c + 1;
-        end
-      end
+      string tokens  [$];
+      string problem;
+      number++;
+      dbd_vector_pkg::split(line, tokens);
       if (tokens.size() == 0) continue;
+      problem = record_problem(tokens);
+      if (problem != "") begin
+        fail($sformatf("candidates.txt line %0d: %s", number, problem));
+        continue;
+      end
       if (tokens[0] == "MASK") begin
-        if (tokens.size() != 9) begin
-          fail($sformatf("candidates.txt: MASK line with %0d of 8 words", tokens.size() - 1));
-          continue;
-        end
         for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
-      end else if (tokens.size() < 10) begin
-        fail($sformatf("candidates.txt: record line with %0d fields", tokens.size()));
       end else if (tokens[0].atohex() == v) begin
         logic [63:0] first_word;
         first_word = hex64(tokens[2]);
@@ -1186,7 +1197,6 @@ module tb_top;
       longint unsigned addr;
       logic [63:0] first_word;
       string tokens[$];
-      int start = 0;
       int found = -1;
       addr = ring_address(v, n);
       first_word = memory.read_word(addr);
@@ -1208,12 +1218,7 @@ module tb_top;
       last_found[first_word[21:19]] = found;
       if (first_word[15:0] != n[15:0])
         fail($sformatf("VNO %0d record %0d carries sequence number %0d", v, n, first_word[15:0]));
-      for (int c = 0; c <= cand_line[found].len(); c++) begin
-        if (c == cand_line[found].len() || cand_line[found][c] == " " || cand_line[found][c] == "\n") begin
-          if (c > start) tokens.push_back(cand_line[found].substr(start, c - 1));
-          start = c + 1;
-        end
-      end
+      dbd_vector_pkg::split(cand_line[found], tokens);
       for (int w = 0; w + 2 < tokens.size(); w++) begin
         logic [63:0] expected;
         logic [63:0] seen;

@@ -75,7 +75,7 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and tests of this revision, held to two cores of a shared eight-core machine. The target figures of `make test` were measured on `5837981` and their scenarios pass unchanged on `e2c8c7b`. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and tests of this revision apart from the later test changes that the Results note names, held to two cores of a shared eight-core machine. The target figures of `make test` were measured on `5837981` and their scenarios pass unchanged on `e2c8c7b`. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
@@ -167,7 +167,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Test gap: DROP is swept on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus.
 - Test gap: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design.
 - Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too, because the threshold holds as designed only from 128 LSB of noise.
-- Test weakness: a number field of the top-level vector files such as `12g4` is read as far as its hex digits instead of failing.
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Test weakness: the `meet_*` benches use internal signals of out, sch and btp, so a rename there breaks their build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
