@@ -343,7 +343,9 @@ Targets
 ``GL_UNIT`` selects what it holds. With ``top`` (the default) the whole block is the netlist. With a unit name (``GL_UNIT=out``) that unit's netlist from ``make synth`` takes the place of its RTL inside the RTL top, which lets us run both flows on a netlist that fits the machine.
 A missing netlist, a build error, a crash or a missing PASS line fails the target, and ``make gl_test`` also fails on a simulator error exit as on a FAIL line.
 Both targets refuse a netlist whose ``sources.md5`` from ``make synth`` does not match the current sources.
-``scripts/gl_test.sh`` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog, and has no time limit of its own.
+``scripts/gl_test.sh`` judges the run by its PASS and FAIL lines, the simulator's exit status and the testbench watchdog.
+Both scripts also stop and fail at a wall-clock limit that covers their builds, set in seconds by ``GL_TIME_LIMIT`` (4 hours for ``make gl_test`` and 2 hours for ``make gl_reset`` unless set).
+The limit came after the gate-level runs below, and its time-out was tried only on a stand-in hang, not on a netlist.
 
 With ``GL_BUFFERS=0`` the scripts first remove every buffer with the OpenROAD ``remove_buffers`` command (``syn/unbuffer.tcl``) and simulate what is left.
 A buffer passes 0, 1 and X unchanged in a zero-delay run, so both checks mean the same on the smaller netlist, and buffers are about half of the cells of the larger units.

@@ -5,6 +5,11 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 netlist=$(realpath -m "$1")
 unit=${2:-top}
+
+# Two hours unless GL_TIME_LIMIT gives seconds, against about 30 minutes for the whole block with its build
+check=gl_reset default_limit=7200
+. "$root/scripts/gl_time_limit.sh"
+
 cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 out=$root/build/gl/reset_$unit
 cd "$root"

@@ -5,6 +5,11 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 netlist=$(realpath -m "$1")
 unit=${2:-top}
+
+# Four hours unless GL_TIME_LIMIT gives seconds, against about 95 minutes for the whole block with its builds
+check=gl_test default_limit=14400
+. "$root/scripts/gl_time_limit.sh"
+
 scenario=${GL_SCENARIO:-one_carrier_qpsk}
 out=$root/build/gl/test_$unit
 obj=$out/obj

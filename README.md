@@ -147,7 +147,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
 - Gate level: neither check ran per unit on the netlists of `5837981` (`GL_UNIT=x`), because a unit's Verilator build takes about 40 minutes.
-- Gate level: `scripts/gl_test.sh` has no time limit of its own, because it relies on the testbench watchdog.
 - Gate level: the whole-block checks are of `5837981`; trk and ldpc, changed since, passed `make synth` and `make gl_reset` as units only (trk also `make gl_test`), because the block step needs the machine alone.
 - Timing: the trk estimator fetches its sums from the reader over a path across `trk_est` and `trk_rd_req` that only `make synth` has timed, because no trk layout run of this revision was made.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
