@@ -378,7 +378,8 @@ We found a weakness by reading the testbenches and scripts and have not fixed it
 The top-level testbench checks every field of the vector files whole against the number format that reads it, so a field such as ``12g4`` fails the run with its file, line and field number.
 This check came after the CI run, and it was run on ``one_carrier_qpsk`` and ``target_isolation`` and on copies of their files with one field corrupted, not on the other scenarios.
 
-The ``meet_*`` benches use a few internal signals of out, sch and btp to place a request in the exact clock, so a rename there breaks their build.
+The ``meet_out`` and ``meet_btp`` benches use a few internal signals of out and btp to place a request in the exact clock, so a rename there breaks their build.
+``meet_sch`` reads its three at the ports of the formal checker bound into sch, whose bind is the only place that names them, and its four tests were run again on that change.
 
 Verilator accepts signals named ``unused*`` without a waiver line, because that is its default ``--unused-regexp``.
 

@@ -129,6 +129,7 @@ module tb_meet_sch;
   logic [DBD_DCLK_W-1:0] sch_dstat_clocks;
   logic [DBD_ITER_W-1:0] sch_dstat_iters;
 
+  // Internal events are read at the ports of the bound formal checker, so only its bind names them.
   dbd_sch dut (.*);
 
   // EVENTS SEEN
@@ -173,7 +174,7 @@ module tb_meet_sch;
     end
     tick();
     hdr_adm_valid = 1'b0;
-    if (!dut.u_adm.adm_decide) fail("the request is not decided in the clock after its transfer");
+    if (!dut.u_sch_formal_sva.adm_decide) fail("the request is not decided in the clock after its transfer");
   endtask
 
   // Waits for the answer and returns the grant and descriptor.
@@ -281,7 +282,7 @@ module tb_meet_sch;
     dmp_end_esno = '0;
     tick();
     dmp_end_valid = 1'b0;
-    while (!dut.u_drr.scan_pop) begin
+    while (!dut.u_sch_formal_sva.scan_pop) begin
       tick();
       if (++guard > 100) begin
         fail("codeword never chosen for dispatch");
@@ -339,7 +340,7 @@ module tb_meet_sch;
     out_ring_avail = '1;
     tick(2);
     queue_and_pop(2, desc);
-    if (!dut.u_drr.round_eligible) fail("VNO not eligible in the clock it is chosen");
+    if (!dut.u_sch_formal_sva.round_eligible) fail("VNO not eligible in the clock it is chosen");
     set_enable_next(2, 1'b0);
     take_dispatch(icap);
     finish_decode(desc);

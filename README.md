@@ -167,6 +167,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Test gap: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design.
 - Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too, because the threshold holds as designed only from 128 LSB of noise.
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
-- Test weakness: the `meet_*` benches use internal signals of out, sch and btp, so a rename there breaks their build.
+- Test weakness: the `meet_out` and `meet_btp` benches use internal signals of out and btp that no bound checker carries, so a rename there breaks their build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - CI time: `.ci/run` took 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 38 top-level scenarios of about 80 CPU seconds each.
