@@ -75,7 +75,7 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and tests of this revision, held to two cores of a shared eight-core machine. The target figures of `make test` were measured on `5837981` and their scenarios pass unchanged on `e2c8c7b`. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and tests of this revision apart from the later test changes that the Results note names, held to two cores of a shared eight-core machine. The target figures of `make test` were measured on `5837981` and their scenarios pass unchanged on `e2c8c7b`. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
@@ -147,7 +147,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
 - Gate level: neither check ran per unit on the netlists of `5837981` (`GL_UNIT=x`), because a unit's Verilator build takes about 40 minutes.
-- Gate level: `scripts/gl_test.sh` has no time limit of its own, because it relies on the testbench watchdog.
 - Gate level: the whole-block checks are of `5837981`; trk and ldpc, changed since, passed `make synth` and `make gl_reset` as units only (trk also `make gl_test`), because the block step needs the machine alone.
 - Timing: the trk estimator fetches its sums from the reader over a path across `trk_est` and `trk_rd_req` that only `make synth` has timed, because no trk layout run of this revision was made.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
@@ -167,8 +166,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Test gap: DROP is swept on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus.
 - Test gap: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design.
 - Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too, because the threshold holds as designed only from 128 LSB of noise.
-- Test weakness: a number field of the top-level vector files such as `12g4` is read as far as its hex digits instead of failing.
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
-- Test weakness: the `meet_*` benches use internal signals of out, sch and btp, so a rename there breaks their build.
+- Test weakness: the `meet_out` and `meet_btp` benches use internal signals of out and btp that no bound checker carries, so a rename there breaks their build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - CI time: `.ci/run` took 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 38 top-level scenarios of about 80 CPU seconds each.
