@@ -335,6 +335,7 @@ Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
 Bus-functional models of the ADC (with gaps in valid), the timing source and the APB4 manager (``dv/common``) sit next to the AXI memory model.
+Several unit benches share their clock and watchdog, configuration access and signal declarations through include files in the same folder (``*.svh``).
 A ship-motion channel (Doppler ramp and oscillator phase noise at 14 GHz) runs in trk unit seeds and top-level scenarios.
 
 Timing-dependent outcomes are checked in a checking mode.

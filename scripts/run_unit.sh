@@ -47,8 +47,8 @@ case $unit in meet_*) rtl_list=rtl/${unit#meet_}.f ;; esac
 (
   flock 9
   sources=$(cat "$rtl_list" "dv/unit/$unit/tb.f")
-  # rebuild when the sources or this script differ from the last build, whatever the file times say
-  digest=$(cat $sources rtl/include/*.vh scripts/run_unit.sh | md5sum | cut -d" " -f1)
+  # rebuild when the sources, the bench includes or this script change, whatever the file times say
+  digest=$(cat $sources rtl/include/*.vh dv/common/*.svh scripts/run_unit.sh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_$unit" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
     rm -f "$obj/sources.md5"
     verilator --binary --timing --assert -j "$build_jobs" -O2 \

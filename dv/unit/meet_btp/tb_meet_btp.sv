@@ -6,30 +6,8 @@ module tb_meet_btp;
 
   localparam int WATCHDOG = 20_000;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #5 clk = ~clk;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog expired at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task automatic fail(input string msg);
-    errors++;
-    $display("FAIL [%0d] %s", cycle, msg);
-  endtask
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(posedge clk);
-    #1;
-  endtask
+  `include "dbd_bench_clock.svh"
+  `include "dbd_meet_case.svh"
 
   // DUT SIGNALS
   logic ddc_sf_pulse;
@@ -286,7 +264,6 @@ module tb_meet_btp;
 
   // RUN
   string test_name;
-  string vectors;
 
   initial begin
     ddc_sf_pulse = 0;
@@ -301,31 +278,15 @@ module tb_meet_btp;
     cfg_write = 0;
     cfg_btp_valid = 0;
 
-    // the case is named by the seed, the last part of the run folder
-    test_name = "";
-    if ($value$plusargs("vectors=%s", vectors)) begin
-      for (int i = vectors.len() - 1; i >= 0; i--) begin
-        if (vectors[i] == "/") begin
-          test_name = vectors.substr(i + 1, vectors.len() - 1);
-          break;
-        end
-      end
-    end
-
-    rst_n = 0;
-    tick(3);
-    rst_n = 1;
-    tick(4);
+    test_name = case_name();
+    reset_dut();
     case (test_name)
       "plan_write_at_scan_read": t_plan_write_at_scan_read();
       "swap_at_last_entry": t_swap_at_last_entry();
       "write_at_swap_strobe": t_write_at_swap_strobe();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
-    tick(10);
-    if (errors == 0) $display("PASS tb_meet_btp %s, %0d clocks", test_name, cycle);
-    else $display("FAIL tb_meet_btp %s, %0d errors", test_name, errors);
-    $finish;
+    end_case("tb_meet_btp", test_name);
   end
 
 endmodule

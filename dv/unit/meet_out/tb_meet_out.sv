@@ -6,119 +6,12 @@ module tb_meet_out;
 
   localparam int WATCHDOG = 20_000;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #5 clk = ~clk;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog expired at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task automatic fail(input string msg);
-    errors++;
-    $display("FAIL [%0d] %s", cycle, msg);
-  endtask
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(posedge clk);
-    #1;
-  endtask
+  `include "dbd_bench_clock.svh"
+  `include "dbd_meet_case.svh"
 
   // DUT SIGNALS
-  logic psel, penable, pwrite;
-  logic [19:0] paddr;
-  logic [31:0] pwdata;
-  logic [3:0] pstrb;
-  logic [2:0] pprot;
-  logic [31:0] prdata;
-  logic pready, pslverr;
-  logic [DBD_CFG_AW-1:0] cfg_addr;
-  logic [31:0] cfg_wdata;
-  logic cfg_write;
-  logic cfg_mf_valid, cfg_btp_valid, cfg_det_valid, cfg_hdr_valid, cfg_ldpc_valid;
-  logic mf_cfg_ready, btp_cfg_ready, det_cfg_ready, hdr_cfg_ready, ldpc_cfg_ready;
-  logic [31:0] mf_cfg_rdata, btp_cfg_rdata, det_cfg_rdata, hdr_cfg_rdata, ldpc_cfg_rdata;
-  logic mf_cfg_err, btp_cfg_err, det_cfg_err, hdr_cfg_err, ldpc_cfg_err;
-  logic [7:0] cfg_car_en;
-  logic [23:0] cfg_car_decim;
-  logic [63:0] cfg_car_fdelay;
-  logic [15:0] cfg_car_rolloff;
-  logic [15:0] cfg_car_uwsel;
-  logic [55:0] cfg_car_l0;
-  logic [39:0] cfg_car_win;
-  logic [255:0] cfg_car_nco;
-  logic [255:0] cfg_car_mfstep;
-  logic [191:0] cfg_car_cps;
-  logic [191:0] cfg_car_dueofs;
-  logic [87:0] cfg_car_rbase;
-  logic [95:0] cfg_car_rsize;
-  logic [63:0] cfg_car_loop;
-  logic [7:0] cfg_vno_en;
-  logic [55:0] cfg_vno_quota;
-  logic [159:0] cfg_vno_quantum;
-  logic [47:0] cfg_vno_icap;
-  logic [15:0] cfg_det_eta;
-  logic [2:0] cfg_hdr_dmax;
-  logic det_evt0_valid, det_evt1_valid, hdr_evt_valid, sch_evt_valid, btp_ooo_valid;
-  logic [2:0] det_evt0_vno, det_evt1_vno, hdr_evt_vno, sch_evt_vno, btp_ooo_vno;
-  logic [3:0] det_evt0_code, det_evt1_code, hdr_evt_code, sch_evt_code;
-  logic sch_dstat_valid;
-  logic [2:0] sch_dstat_vno;
-  logic [19:0] sch_dstat_clocks;
-  logic [5:0] sch_dstat_iters;
-  logic [7:0] mf_ovf;
-  logic [7:0] out_ring_avail;
-  logic sch_resv_valid, sch_unresv_valid;
-  logic [2:0] sch_resv_vno, sch_unresv_vno;
-  logic sch_rec_valid, out_rec_ready;
-  logic [6:0] sch_rec_desc, sch_rec_page;
-  logic [2:0] sch_rec_vno, sch_rec_car;
-  logic [1:0] sch_rec_sfn;
-  logic [10:0] sch_rec_slot;
-  logic [2:0] sch_rec_modcod;
-  logic [1:0] sch_rec_mod;
-  logic [3:0] sch_rec_code;
-  logic sch_rec_long;
-  logic [47:0] sch_rec_sftime;
-  logic [15:0] sch_rec_esno;
-  logic [31:0] sch_rec_timing;
-  logic [23:0] sch_rec_freq;
-  logic [5:0] sch_rec_iters;
-  logic sch_rec_synd_ok, sch_rec_crc_ok;
-  logic [19:0] sch_rec_clocks;
-  logic [15:0] sch_rec_bytes;
-  logic out_rel_valid;
-  logic [6:0] out_rel_desc;
-  logic out_rel_err;
-  logic out_rd_req, sch_out_gnt, sch_out_rvalid;
-  logic [6:0] out_rd_page;
-  logic [6:0] out_rd_word;
-  logic [383:0] sch_out_rdata;
-  logic [7:0] sch_vno_idle;
-  logic [55:0] sch_vno_pages;
-  logic [2:0] m_axi_awid;
-  logic [31:0] m_axi_awaddr;
-  logic [7:0] m_axi_awlen;
-  logic [2:0] m_axi_awsize;
-  logic [1:0] m_axi_awburst;
-  logic m_axi_awlock;
-  logic [3:0] m_axi_awcache;
-  logic [2:0] m_axi_awprot;
-  logic m_axi_awvalid, m_axi_awready;
-  logic [63:0] m_axi_wdata;
-  logic [7:0] m_axi_wstrb;
-  logic m_axi_wlast, m_axi_wvalid, m_axi_wready;
-  logic [2:0] m_axi_bid;
-  logic [1:0] m_axi_bresp;
-  logic m_axi_bvalid, m_axi_bready;
-  logic [7:0] irq;
+  `include "dbd_out_signals.svh"
+  `include "dbd_sch_out_signals.svh"
 
   dbd_out dut (.*);
 
@@ -662,7 +555,6 @@ module tb_meet_out;
 
   // RUN
   string test_name;
-  string vectors;
 
   initial begin
     psel = 0;
@@ -694,21 +586,8 @@ module tb_meet_out;
     sch_vno_idle = 8'hFF;
     sch_vno_pages = '0;
 
-    // the case is named by the seed, the last part of the run folder
-    test_name = "";
-    if ($value$plusargs("vectors=%s", vectors)) begin
-      for (int i = vectors.len() - 1; i >= 0; i--) begin
-        if (vectors[i] == "/") begin
-          test_name = vectors.substr(i + 1, vectors.len() - 1);
-          break;
-        end
-      end
-    end
-
-    rst_n = 0;
-    tick(3);
-    rst_n = 1;
-    tick(4);
+    test_name = case_name();
+    reset_dut();
     case (test_name)
       "stats_at_increment": t_stats_at_increment();
       "stats_same_clock": t_stats_same_clock();
@@ -727,10 +606,7 @@ module tb_meet_out;
       "record_at_unhalt": t_record_at_unhalt();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
-    tick(10);
-    if (errors == 0) $display("PASS tb_meet_out %s, %0d clocks", test_name, cycle);
-    else $display("FAIL tb_meet_out %s, %0d errors", test_name, errors);
-    $finish;
+    end_case("tb_meet_out", test_name);
   end
 
 endmodule

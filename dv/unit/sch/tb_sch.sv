@@ -9,127 +9,15 @@ module tb_sch;
   localparam int SHORT_WORDS = 24;
   localparam int LONG_WORDS = 96;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #5 clk = ~clk;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog expired at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task automatic fail(input string msg);
-    errors++;
-    $display("FAIL [%0d] %s", cycle, msg);
-  endtask
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(posedge clk);
-    #1;
-  endtask
+  `include "dbd_bench_clock.svh"
 
   // DUT SIGNALS
   logic [NV-1:0] cfg_vno_en;
   logic [NV*DBD_QUOTA_W-1:0] cfg_vno_quota;
   logic [NV*DBD_QUANTUM_W-1:0] cfg_vno_quantum;
   logic [NV*DBD_ITER_W-1:0] cfg_vno_icap;
-  logic hdr_adm_valid;
-  logic sch_adm_ready;
-  logic [DBD_CAR_W-1:0] hdr_adm_car;
-  logic [DBD_VNO_W-1:0] hdr_adm_vno;
-  logic [DBD_SLOT_W-1:0] hdr_adm_slot;
-  logic [DBD_MODCOD_W-1:0] hdr_adm_modcod;
-  logic [DBD_MC_W-1:0] hdr_adm_mc;
-  logic [DBD_DIR_W-1:0] hdr_adm_dir;
-  logic [DBD_TIMING_W-1:0] hdr_adm_timing;
-  logic [DBD_SFN_W-1:0] hdr_adm_sfn;
-  logic [DBD_TIME_W-1:0] hdr_adm_sftime;
-  logic [DBD_FREQ_W-1:0] hdr_adm_freq;
-  logic sch_adm_valid;
-  logic [DBD_CAR_W-1:0] sch_adm_car;
-  logic sch_adm_grant;
-  logic [DBD_DESC_W-1:0] sch_adm_desc;
-  logic dmp_wr_req;
-  logic sch_dmp_gnt;
-  logic [DBD_DESC_W-1:0] dmp_wr_desc;
-  logic [DBD_CW_WORD_W-1:0] dmp_wr_word;
-  logic [DBD_WORD_W-1:0] dmp_wr_data;
-  logic dmp_end_valid;
-  logic [DBD_DESC_W-1:0] dmp_end_desc;
-  logic [DBD_END_W-1:0] dmp_end_code;
-  logic [DBD_ESNO_W-1:0] dmp_end_esno;
-  logic ldpc_rd_req;
-  logic sch_ldpc_rgnt;
-  logic [DBD_CW_WORD_W-1:0] ldpc_rd_word;
-  logic sch_ldpc_rvalid;
-  logic [DBD_WORD_W-1:0] sch_ldpc_rdata;
-  logic ldpc_wr_req;
-  logic sch_ldpc_wgnt;
-  logic [DBD_CW_WORD_W-1:0] ldpc_wr_word;
-  logic [DBD_WORD_W-1:0] ldpc_wr_data;
-  logic sch_dec_valid;
-  logic ldpc_dec_ready;
-  logic [DBD_DESC_W-1:0] sch_dec_desc;
-  logic [DBD_DIR_W-1:0] sch_dec_dir;
-  logic [DBD_ITER_W-1:0] sch_dec_icap;
-  logic ldpc_done_valid;
-  logic [DBD_DESC_W-1:0] ldpc_done_desc;
-  logic [DBD_ITER_W-1:0] ldpc_done_iters;
-  logic [DBD_DCLK_W-1:0] ldpc_done_clocks;
-  logic ldpc_done_synd_ok;
-  logic ldpc_done_crc_ok;
-  logic sch_code_rel_valid;
-  logic [DBD_CODE_W-1:0] sch_code_rel_id;
-  logic [NV-1:0] out_ring_avail;
-  logic sch_resv_valid;
-  logic [DBD_VNO_W-1:0] sch_resv_vno;
-  logic sch_unresv_valid;
-  logic [DBD_VNO_W-1:0] sch_unresv_vno;
-  logic sch_rec_valid;
-  logic out_rec_ready;
-  logic [DBD_DESC_W-1:0] sch_rec_desc;
-  logic [DBD_PAGE_W-1:0] sch_rec_page;
-  logic [DBD_VNO_W-1:0] sch_rec_vno;
-  logic [DBD_CAR_W-1:0] sch_rec_car;
-  logic [DBD_SFN_W-1:0] sch_rec_sfn;
-  logic [DBD_SLOT_W-1:0] sch_rec_slot;
-  logic [DBD_MODCOD_W-1:0] sch_rec_modcod;
-  logic [1:0] sch_rec_mod;
-  logic [DBD_CODE_W-1:0] sch_rec_code;
-  logic sch_rec_long;
-  logic [DBD_TIME_W-1:0] sch_rec_sftime;
-  logic [DBD_ESNO_W-1:0] sch_rec_esno;
-  logic [DBD_TIMING_W-1:0] sch_rec_timing;
-  logic [DBD_FREQ_W-1:0] sch_rec_freq;
-  logic [DBD_ITER_W-1:0] sch_rec_iters;
-  logic sch_rec_synd_ok;
-  logic sch_rec_crc_ok;
-  logic [DBD_DCLK_W-1:0] sch_rec_clocks;
-  logic [15:0] sch_rec_bytes;
-  logic out_rel_valid;
-  logic [DBD_DESC_W-1:0] out_rel_desc;
-  logic out_rel_err;
-  logic out_rd_req;
-  logic sch_out_gnt;
-  logic [DBD_PAGE_W-1:0] out_rd_page;
-  logic [DBD_CW_WORD_W-1:0] out_rd_word;
-  logic sch_out_rvalid;
-  logic [DBD_WORD_W-1:0] sch_out_rdata;
-  logic [NV-1:0] sch_vno_idle;
-  logic [NV*DBD_QUOTA_W-1:0] sch_vno_pages;
-  logic sch_evt_valid;
-  logic [DBD_VNO_W-1:0] sch_evt_vno;
-  logic [DBD_EVT_W-1:0] sch_evt_code;
-  logic sch_dstat_valid;
-  logic [DBD_VNO_W-1:0] sch_dstat_vno;
-  logic [DBD_DCLK_W-1:0] sch_dstat_clocks;
-  logic [DBD_ITER_W-1:0] sch_dstat_iters;
+  `include "dbd_sch_signals.svh"
+  `include "dbd_sch_out_signals.svh"
 
   dbd_sch dut (.*);
 
