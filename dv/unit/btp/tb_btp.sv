@@ -20,10 +20,10 @@ module tb_btp;
   logic [13:0] cfg_addr = '0;
   logic [31:0] cfg_wdata = '0;
   logic cfg_write = 1'b0;
-  logic cfg_btp_valid = 1'b0;
-  wire btp_cfg_ready;
-  wire [31:0] btp_cfg_rdata;
-  wire btp_cfg_err;
+  logic cfg_valid = 1'b0;
+  wire cfg_ready;
+  wire [31:0] cfg_rdata;
+  wire cfg_err;
   wire btp_win_valid;
   wire [2:0] btp_win_car;
   wire [2:0] btp_win_vno;
@@ -47,10 +47,10 @@ module tb_btp;
       .cfg_addr      (cfg_addr),
       .cfg_wdata     (cfg_wdata),
       .cfg_write     (cfg_write),
-      .cfg_btp_valid (cfg_btp_valid),
-      .btp_cfg_ready (btp_cfg_ready),
-      .btp_cfg_rdata (btp_cfg_rdata),
-      .btp_cfg_err   (btp_cfg_err),
+      .cfg_btp_valid (cfg_valid),
+      .btp_cfg_ready (cfg_ready),
+      .btp_cfg_rdata (cfg_rdata),
+      .btp_cfg_err   (cfg_err),
       .btp_win_valid (btp_win_valid),
       .btp_win_car   (btp_win_car),
       .btp_win_vno   (btp_win_vno),
@@ -187,33 +187,7 @@ module tb_btp;
     end
   end
 
-  // CONFIGURATION ACCESS
-  task automatic cfg_access(input bit write, input int unsigned addr, input int unsigned data,
-                            input int unsigned exp_data, input int unsigned exp_err);
-    int waited;
-    @(negedge clk);
-    cfg_addr = addr[13:0];
-    cfg_wdata = data;
-    cfg_write = write;
-    cfg_btp_valid = 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      #1;
-      waited++;
-    end while (!btp_cfg_ready && waited < CFG_TIMEOUT);
-    if (!btp_cfg_ready) fail($sformatf("no answer to access %h", addr));
-    else begin
-      if (btp_cfg_err != exp_err[0])
-        fail($sformatf("access %h err %0d, expected %0d", addr, btp_cfg_err, exp_err));
-      if (!write && btp_cfg_rdata != exp_data)
-        fail($sformatf("read %h = %h, expected %h", addr, btp_cfg_rdata, exp_data));
-    end
-    @(posedge clk);
-    #1;
-    cfg_btp_valid = 1'b0;
-    cfg_write = 1'b0;
-  endtask
+  `include "dbd_cfg_access.svh"
 
   // STIMULUS
   task automatic run_stimulus();

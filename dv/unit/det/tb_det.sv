@@ -58,10 +58,10 @@ module tb_det;
   logic [13:0] cfg_addr = '0;
   logic [31:0] cfg_wdata = '0;
   logic cfg_write = 1'b0;
-  logic cfg_det_valid = 1'b0;
-  wire det_cfg_ready;
-  wire [31:0] det_cfg_rdata;
-  wire det_cfg_err;
+  logic cfg_valid = 1'b0;
+  wire cfg_ready;
+  wire [31:0] cfg_rdata;
+  wire cfg_err;
   wire det_sym_valid;
   wire [2:0] det_sym_car;
   wire [1:0] det_sym_kind;
@@ -86,7 +86,13 @@ module tb_det;
   wire [2:0] det_evt1_vno;
   wire [3:0] det_evt1_code;
 
-  dbd_det dut (.*);
+  dbd_det dut (
+      .*,
+      .cfg_det_valid(cfg_valid),
+      .det_cfg_ready(cfg_ready),
+      .det_cfg_rdata(cfg_rdata),
+      .det_cfg_err  (cfg_err)
+  );
 
   always #(CLK_HALF) clk = !clk;
 
@@ -390,33 +396,7 @@ module tb_det;
     end
   end
 
-  // CONFIGURATION ACCESS
-  task automatic cfg_access(input bit write, input int unsigned addr, input int unsigned data,
-                            input int unsigned exp_data, input int unsigned exp_err);
-    int waited;
-    @(negedge clk);
-    cfg_addr = addr[13:0];
-    cfg_wdata = data;
-    cfg_write = write;
-    cfg_det_valid = 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      #1;
-      waited++;
-    end while (!det_cfg_ready && waited < CFG_TIMEOUT);
-    if (!det_cfg_ready) fail($sformatf("no answer to access %h", addr));
-    else begin
-      if (det_cfg_err != exp_err[0])
-        fail($sformatf("access %h err %0d, expected %0d", addr, det_cfg_err, exp_err));
-      if (!write && det_cfg_rdata != exp_data)
-        fail($sformatf("read %h = %h, expected %h", addr, det_cfg_rdata, exp_data));
-    end
-    @(posedge clk);
-    #1;
-    cfg_det_valid = 1'b0;
-    cfg_write = 1'b0;
-  endtask
+  `include "dbd_cfg_access.svh"
 
   // STIMULUS
   task automatic run_stimulus();
