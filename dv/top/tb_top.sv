@@ -183,6 +183,20 @@ module tb_top;
     return last < 0 ? "" : line.substr(0, last);
   endfunction
 
+  typedef string words_t[$];
+
+  function automatic words_t split_words(input string line);
+    words_t words;
+    int start = 0;
+    for (int c = 0; c <= line.len(); c++) begin
+      if (c == line.len() || line[c] == " " || line[c] == "\n") begin
+        if (c > start) words.push_back(line.substr(start, c - 1));
+        start = c + 1;
+      end
+    end
+    return words;
+  endfunction
+
   // A line must hold exactly the fields of its kind, every one parsed. A bad line fails the run and is not
   // acted on, so no field is left at an old value.
   function automatic bit line_fields(input string line, input int parsed, input int want, input string file);
@@ -841,6 +855,16 @@ module tb_top;
     return value;
   endfunction
 
+  // A MASK line sets the compare mask of the eight metadata words for the record lines after it.
+  function automatic void read_mask(input words_t tokens, input string file,
+                                    inout logic [63:0] mask[8]);
+    if (tokens.size() != 9) begin
+      fail($sformatf("%s: MASK line with %0d of 8 words", file, tokens.size() - 1));
+      return;
+    end
+    for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
+  endfunction
+
   longint unsigned ring_iterations[NVNO];  // iteration fields of the records read back
   int unsigned ring_records[NVNO];
   real esno_sum = 0.0;  // Es/N0 fields of the records read back, in dB
@@ -863,21 +887,10 @@ module tb_top;
     end
     while ($fgets(line, fd)) begin
       string tokens[$];
-      int start = 0;
-      for (int c = 0; c <= line.len(); c++) begin
-        if (c == line.len() || line[c] == " " || line[c] == "\n") begin
-          if (c > start) tokens.push_back(line.substr(start, c - 1));
-          start = c + 1;
-        end
-      end
+      tokens = split_words(line);
       if (tokens.size() == 0) continue;
-      if (tokens[0] == "MASK") begin
-        if (tokens.size() != 9) begin
-          fail($sformatf("records.txt: MASK line with %0d of 8 words", tokens.size() - 1));
-          continue;
-        end
-        for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
-      end else if (tokens.size() < 10) begin
+      if (tokens[0] == "MASK") read_mask(tokens, "records.txt", mask);
+      else if (tokens.size() < 10) begin
         // VNO, sequence number and at least the eight metadata words
         fail($sformatf("records.txt: record line with %0d fields", tokens.size()));
       end else begin
@@ -1156,21 +1169,10 @@ module tb_top;
     end
     while ($fgets(line, fd)) begin
       string tokens[$];
-      int start = 0;
-      for (int c = 0; c <= line.len(); c++) begin
-        if (c == line.len() || line[c] == " " || line[c] == "\n") begin
-          if (c > start) tokens.push_back(line.substr(start, c - 1));
-          start = c + 1;
-        end
-      end
+      tokens = split_words(line);
       if (tokens.size() == 0) continue;
-      if (tokens[0] == "MASK") begin
-        if (tokens.size() != 9) begin
-          fail($sformatf("candidates.txt: MASK line with %0d of 8 words", tokens.size() - 1));
-          continue;
-        end
-        for (int w = 0; w < 8; w++) mask[w] = hex64(tokens[w+1]);
-      end else if (tokens.size() < 10) begin
+      if (tokens[0] == "MASK") read_mask(tokens, "candidates.txt", mask);
+      else if (tokens.size() < 10) begin
         fail($sformatf("candidates.txt: record line with %0d fields", tokens.size()));
       end else if (tokens[0].atohex() == v) begin
         logic [63:0] first_word;
@@ -1186,7 +1188,6 @@ module tb_top;
       longint unsigned addr;
       logic [63:0] first_word;
       string tokens[$];
-      int start = 0;
       int found = -1;
       addr = ring_address(v, n);
       first_word = memory.read_word(addr);
@@ -1208,12 +1209,7 @@ module tb_top;
       last_found[first_word[21:19]] = found;
       if (first_word[15:0] != n[15:0])
         fail($sformatf("VNO %0d record %0d carries sequence number %0d", v, n, first_word[15:0]));
-      for (int c = 0; c <= cand_line[found].len(); c++) begin
-        if (c == cand_line[found].len() || cand_line[found][c] == " " || cand_line[found][c] == "\n") begin
-          if (c > start) tokens.push_back(cand_line[found].substr(start, c - 1));
-          start = c + 1;
-        end
-      end
+      tokens = split_words(cand_line[found]);
       for (int w = 0; w + 2 < tokens.size(); w++) begin
         logic [63:0] expected;
         logic [63:0] seen;
