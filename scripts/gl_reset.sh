@@ -9,30 +9,9 @@ cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 out=$root/build/gl/reset_$unit
 cd "$root"
 
-# A memory limit, so a netlist too large for this machine fails its build instead of starving others
-mem_gb=${GL_MEM_GB:-16}
-ulimit -v $((mem_gb * 1024 * 1024))
+step=gl_reset
+. scripts/gl_netlist.sh
 
-# The netlist must be made from the sources of this revision, or the run would check another design.
-list=rtl/$unit.f
-[ "$unit" = top ] && list=rtl/dbd_top.f
-digest=$(dirname "$netlist")/sources.md5
-[ "${GL_BUFFERS:-1}" = 0 ] && digest=$root/build/synth/$unit/sources.md5
-sources=$(scripts/sources_digest.sh "$list")
-if [ -z "$sources" ] || [ "$(cat "$digest" 2>/dev/null)" != "$sources" ]; then
-  echo "FAIL gl_reset $unit: $digest is missing or names other sources than $list, run make synth first"
-  exit 1
-fi
-
-# With GL_BUFFERS=0 the buffers are removed first. They pass every value unchanged in a zero-delay
-# run, and they are about half of the cells of the larger units.
-if [ "${GL_BUFFERS:-1}" = 0 ]; then
-  scripts/gl_unbuffer.sh "$unit" || { echo "FAIL gl_reset $unit: buffer removal"; exit 1; }
-  netlist=$root/build/gl/unbuffered/$unit.v
-fi
-
-rm -rf "$out"
-scripts/gl_wrap.sh "$netlist" "dbd_$unit" "$out" || { echo "FAIL gl_reset $unit: netlist"; exit 1; }
 rtl=()
 [ "$unit" = top ] || rtl=($(grep -v "^rtl/$unit/" rtl/dbd_top.f))
 
