@@ -180,6 +180,35 @@ module tb_meet_btp;
     tick(2);
   endtask
 
+  // SCAN READ MEETING AN ACCESS
+  // Called in the clock of the scan's first load after the strobe, with an access presented in it. The
+  // access takes the RAM port, so the load must be granted in the next clock and not in this one.
+  logic load_req_before;
+  always @(posedge clk) load_req_before <= dut.load_req;
+
+  task automatic wait_scan_read(output bit found);
+    int guard = 0;
+    found = 1'b0;
+    while (!dut.load_req) begin
+      tick();
+      if (++guard > 200) begin
+        fail("the scan never reads the plan");
+        return;
+      end
+    end
+    found = 1'b1;
+  endtask
+
+  task automatic scan_read_held(input string what);
+    #1;
+    if (!(cfg_btp_valid && dut.load_req && !load_req_before && dut.load_vno == 3'd1))
+      fail({what, " and scan read: the requests missed their clock"});
+    else if (dut.load_gnt) fail({what, " and scan read: the load was granted in the clock of the access"});
+    tick();
+    if (!(dut.load_req && dut.load_gnt && dut.load_vno == 3'd1))
+      fail({what, " and scan read: the load was not granted in the next clock"});
+  endtask
+
   // CASES
   task automatic t_plan_write_at_scan_read();
     int starts[4] = '{100, 140, 180, 0};
@@ -201,7 +230,7 @@ module tb_meet_btp;
     #1;
     if (!(dut.cfg_ram_write && dut.load_req && dut.load_vno == 3'd1))
       fail("shadow entry write and scan read: the requests missed their clock");
-    tick();
+    scan_read_held("shadow entry write");
     cfg_end(err, r);
     if (err) fail("shadow entry write refused");
     tick(300);
@@ -209,6 +238,54 @@ module tb_meet_btp;
     for (int n = 0; n < 3; n++) expect_window(n, 1, n, starts[n], masks[n]);
     cfg_check(14'(2 * 8), entry_low(300, 64));
     cfg_check(14'(2 * 8 + 1), entry_high(64, 8'h80));
+  endtask
+
+  // The scan reads entry 12, the first of the active bank, while the same entry's upper word is read.
+  task automatic t_plan_read_at_scan_read();
+    int starts[4] = '{100, 140, 180, 0};
+    int masks[4] = '{8'h01, 8'h02, 8'h04, 0};
+    bit found;
+    bit err;
+    logic [31:0] r;
+    plan_setup(3, starts, masks);
+    strobe(1);
+    wait_scan_read(found);
+    if (!found) return;
+    cfg_begin(1'b0, 14'(2 * 12 + 1), 32'd0);
+    scan_read_held("plan read");
+    cfg_end(err, r);
+    if (err || r !== entry_high(64, masks[0]))
+      fail($sformatf("plan read at the scan read = %08h (error %0d), expected %08h", r, err, entry_high(64, masks[0])));
+    tick(300);
+    if (windows.size() != 3) fail($sformatf("%0d windows, expected 3", windows.size()));
+    for (int n = 0; n < 3; n++) expect_window(n, 1, n, starts[n], masks[n]);
+  endtask
+
+  // A write of the upper word of entry 12, in the active bank, is refused in the clock the scan reads that
+  // entry. The low word staged before it must still be the one a later upper-word write takes.
+  task automatic t_refused_write_at_scan_read();
+    int starts[4] = '{100, 140, 180, 0};
+    int masks[4] = '{8'h01, 8'h02, 8'h04, 0};
+    bit found;
+    bit err;
+    logic [31:0] r;
+    plan_setup(3, starts, masks);
+    strobe(1);
+    cfg_wr(14'(2 * 8), entry_low(300, 64));
+    wait_scan_read(found);
+    if (!found) return;
+    cfg_begin(1'b1, 14'(2 * 12 + 1), entry_high(64, 8'h80));
+    scan_read_held("refused entry write");
+    cfg_end(err, r);
+    if (!err) fail("upper word write to the active bank at the scan read not refused");
+    tick(300);
+    if (windows.size() != 3) fail($sformatf("%0d windows, expected 3", windows.size()));
+    for (int n = 0; n < 3; n++) expect_window(n, 1, n, starts[n], masks[n]);
+    cfg_check(14'(2 * 12), entry_low(starts[0], 64));
+    cfg_check(14'(2 * 12 + 1), entry_high(64, masks[0]));
+    cfg_wr(14'(2 * 8 + 1), entry_high(64, 8'h40));
+    cfg_check(14'(2 * 8), entry_low(300, 64));
+    cfg_check(14'(2 * 8 + 1), entry_high(64, 8'h40));
   endtask
 
   task automatic t_swap_at_last_entry();
@@ -383,6 +460,8 @@ module tb_meet_btp;
     tick(4);
     case (test_name)
       "plan_write_at_scan_read": t_plan_write_at_scan_read();
+      "plan_read_at_scan_read": t_plan_read_at_scan_read();
+      "refused_write_at_scan_read": t_refused_write_at_scan_read();
       "swap_at_last_entry": t_swap_at_last_entry();
       "write_at_swap_strobe": t_write_at_swap_strobe();
       "swap_at_strobe": t_swap_at_strobe();
