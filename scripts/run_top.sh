@@ -29,7 +29,7 @@ rm -f "$out/check.json"
 PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out "$out" >"$out/model.log" 2>&1 \
   || { tail -20 "$out/model.log"; echo "FAIL top $scenario: model"; exit 1; }
 
-# one build shared by every scenario, guarded against parallel runs
+# one build shared by every scenario, guarded against parallel runs, with BUILD_JOBS jobs (default one per core)
 . scripts/ccache_env.sh
 (
   flock 9
@@ -37,7 +37,7 @@ PYTHONPATH=$root/dv/model python3 -m dbd_model.scenario --name "$scenario" --out
   digest=$(cat $(cat rtl/dbd_top.f dv/top/tb.f) rtl/include/*.vh | md5sum | cut -d" " -f1)
   if [ ! -x "$obj/Vtb_top" ] || [ "$(cat "$obj/sources.md5" 2>/dev/null)" != "$digest" ]; then
     rm -f "$obj/sources.md5"
-    verilator --binary --timing --assert -j "$(nproc)" -O2 \
+    verilator --binary --timing --assert -j "${BUILD_JOBS:-$(nproc)}" -O2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique "${cov_build[@]}" \
       -Irtl/include -Idv/common \

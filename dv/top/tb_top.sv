@@ -338,6 +338,59 @@ module tb_top;
     end
   endtask
 
+  // ACCESS AFTER A RESET
+  // Clock 1 is the first clock with rst_n high. pready must stay low in clocks 1 and 2, and a region 0
+  // access must answer in the second clock of its access phase.
+  int unsigned reset_high_clocks = 0;  // clocks with rst_n high since the latest reset, saturating
+  longint unsigned reset_clock_one = 0;  // clock 1 of the latest reset
+  longint unsigned apb_ready_clock = 0;  // clock in which the latest APB access completed
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_high_clocks <= 0;
+    else if (reset_high_clocks < 16) reset_high_clocks <= reset_high_clocks + 1;
+    if (rst_n && reset_high_clocks == 0) reset_clock_one <= clock_count;
+    if (rst_n && reset_high_clocks < 2 && pready !== 1'b0)
+      fail($sformatf("pready %b in clock %0d after the reset", pready, reset_high_clocks + 1));
+    if (psel && penable && pready) apb_ready_clock <= clock_count;
+  end
+
+  // Called in the clock edge that releases reset. The access phase is aimed at clock at, and the clock in
+  // which it lands is checked against the reset as seen on rst_n.
+  task automatic reset_access(input bit write, input int unsigned at, input logic [19:0] addr,
+                              input logic [31:0] data, input logic [31:0] mask);
+    logic [31:0] rdata;
+    logic error;
+    longint unsigned landed;
+    if (at < 2) begin
+      fail($sformatf("access phase aimed at clock %0d after the reset, before any setup phase", at));
+      return;
+    end
+    apb.lead_clocks = at - 2;
+    apb.transfer(write, addr, data, 4'hf, rdata, error);
+    apb.lead_clocks = 1;
+    // the clocks of the access are stored at the edge on which the transfer returns
+    @(negedge clk);
+    landed = apb_access_clock - reset_clock_one + 1;
+    checks++;
+    if (landed != at) fail($sformatf("access to %h after the reset: access phase in clock %0d, aimed at %0d", addr,
+                                     landed, at));
+    checks++;
+    if (apb_ready_clock != apb_access_clock + 1)
+      fail($sformatf("access to %h in clock %0d after the reset: pready in access clock %0d, expected 2", addr, landed,
+                     apb_ready_clock - apb_access_clock + 1));
+    checks++;
+    if (error !== 1'b0) fail($sformatf("access to %h in clock %0d after the reset: PSLVERR", addr, landed));
+    if (write && error === 1'b0) follow_ring(addr, data);
+    if (!write) begin
+      checks++;
+      if ((rdata & mask) !== (data & mask))
+        fail($sformatf("read %h in clock %0d after the reset = %h, expected %h under %h", addr, landed, rdata, data,
+                       mask));
+    end
+    if (write) $display("tb_top: write %h with its access phase in clock %0d after the reset", addr, landed);
+    else $display("tb_top: read %h with its access phase in clock %0d after the reset", addr, landed);
+  endtask
+
   // SWEEP OF A WRITE AROUND THE STATUS SET OF A RECORD
   // The record's write responses are held (HOLD) until the op releases them, and the op starts a write of
   // VNO_STATUS or VNO_IRQ_MASK of the same VNO a chosen number of clocks after the release. The clock S
@@ -669,6 +722,23 @@ module tb_top;
           memory.clear();
           rst_n <= 1'b1;
           read_id();
+        end
+        "RSTW", "RSTR": begin
+          // reset, then one access with its access phase in clock at after the reset
+          int unsigned clocks, at;
+          if (op == "RSTW") begin
+            parsed = $sscanf(line, "%s %h %h %h %h", op, clocks, at, a, d);
+            if (!line_fields(line, parsed, 5, "apb.txt")) continue;
+            m = '1;
+          end else begin
+            parsed = $sscanf(line, "%s %h %h %h %h %h", op, clocks, at, a, d, m);
+            if (!line_fields(line, parsed, 6, "apb.txt")) continue;
+          end
+          rst_n <= 1'b0;
+          repeat (clocks) @(posedge clk);
+          memory.clear();
+          rst_n <= 1'b1;
+          reset_access(op == "RSTW", at, a[19:0], d, m);
         end
         "READY": begin
           if (!line_fields(line, $sscanf(line, "%s %h", op, a), 2, "apb.txt")) continue;

@@ -133,6 +133,7 @@ class Scenario:
     noise_sigma: float = 1000.0
     reset_after: float = None         # symbols after the first strobe of a phase at which RST comes
     reset_clocks: int = 20
+    reset_accesses: list = field(default_factory=list)  # per reset: (kind, clock, address, data) of the access after it
     stimulus: str = None              # seed name of the samples, defaults to the scenario name
     axi_ready: int = 70               # percent of clocks with AWREADY or WREADY high
     stalls: list = field(default_factory=list)    # (phase, symbols after its first strobe, VNO, clocks)
@@ -235,6 +236,14 @@ class Script:
     def reset(self, clocks):
         self.lines.append('RST %x' % clocks)
 
+    def reset_access(self, clocks, at, kind, addr, data):
+        """Reset, then one access whose access phase is clock `at` after it, clock 1 being the first with rst_n high."""
+        if kind == 'write':
+            self.lines.append('RSTW %x %x %05x %08x' % (clocks, at, addr, data & 0xFFFFFFFF))
+        else:
+            self.lines.append('RSTR %x %x %05x %08x %08x' % (clocks, at, addr, data & 0xFFFFFFFF, 0xFFFFFFFF))
+        self.accesses += 1
+
     def axi_ready(self, percent):
         self.lines.append('READY %x' % percent)
 
@@ -262,12 +271,18 @@ def vno_enable_write(plan_model, addr, data):
         plan_model.set_vno_enable(plan_model.vno_en & ~(1 << vno) | (data & 1) << vno)
 
 
-def configure(sc, phase, script, plan_model, uw_table, code_table):
+def configure(sc, phase, script, plan_model, uw_table, code_table, preset=()):
     start = script.accesses, script.table_accesses
 
+    # A global or VNO register that the access after a reset has written is not written again, so the
+    # traffic depends on that access.
+    def register(addr, data):
+        if addr not in preset:
+            script.write(addr, data)
+
     # global
-    script.write(REG_DET_ETA, sc.eta)
-    script.write(REG_HDR_DMAX, sc.dmax)
+    register(REG_DET_ETA, sc.eta)
+    register(REG_HDR_DMAX, sc.dmax)
 
     # tables: calendar, UW, MODCOD, codes
     calendar = mf.build_calendar({c.index: mf.entries_needed(c.rate) for c in sc.carriers})
@@ -304,13 +319,13 @@ def configure(sc, phase, script, plan_model, uw_table, code_table):
     # VNOs, plan regions and the first plan in bank 1
     for v in sc.vnos:
         i = v.index
-        script.write(vno_reg(i, VNO_IRQ_MASK), v.irq_mask)
-        script.write(vno_reg(i, VNO_QUOTA), v.quota)
-        script.write(vno_reg(i, VNO_QUANTUM), v.quantum)
-        script.write(vno_reg(i, VNO_ICAP), v.icap)
-        script.write(vno_reg(i, RING_BASE), v.ring_base)
-        script.write(vno_reg(i, RING_CFG), v.ring_log2 | (v.ring_stride << 8))
-        script.write(vno_reg(i, RING_CONS), 0)
+        register(vno_reg(i, VNO_IRQ_MASK), v.irq_mask)
+        register(vno_reg(i, VNO_QUOTA), v.quota)
+        register(vno_reg(i, VNO_QUANTUM), v.quantum)
+        register(vno_reg(i, VNO_ICAP), v.icap)
+        register(vno_reg(i, RING_BASE), v.ring_base)
+        register(vno_reg(i, RING_CFG), v.ring_log2 | (v.ring_stride << 8))
+        register(vno_reg(i, RING_CONS), 0)
         for addr, data in ((btp.vno_reg(i, btp.OFS_BASE), v.plan_base), (btp.vno_reg(i, btp.OFS_CAP), v.plan_cap)):
             err, _ = plan_model.access(True, addr, data)
             script.write(region(2, addr), data, expect_err=bool(err))
@@ -954,9 +969,11 @@ def run(sc, out):
     # configuration and time line of every phase
     layouts = []
     clock = 10
+    preset = set()
     for number, phase in enumerate(sc.phases):
         plan_model = btp.Btp()
-        config_clocks = configure(sc, phase, script, plan_model, uw_table, code_table)
+        config_clocks = configure(sc, phase, script, plan_model, uw_table, code_table, preset)
+        preset = set()
         first_valid = clock + config_clocks + LEAD_MARGIN
         script.wait(first_valid - LEAD_MARGIN // 2)
         strobes, last_sample = plan_clocks(sc, phase, first_valid)
@@ -1004,7 +1021,14 @@ def run(sc, out):
         if number + 1 < len(sc.phases):
             end_valid = strobes[0] + int(sc.reset_after * max(c.clocks_per_symbol for c in sc.carriers))
             script.wait(end_valid)
-            script.reset(sc.reset_clocks)
+            if sc.reset_accesses:
+                kind, at, addr, data = sc.reset_accesses[number]
+                script.reset_access(sc.reset_clocks, at, kind, addr, data)
+                if kind == 'write':
+                    script.read(addr, data)
+                    preset = {addr}
+            else:
+                script.reset(sc.reset_clocks)
             clock = end_valid + sc.reset_clocks + 10
         else:
             end_valid = last_sample + TAIL
@@ -1207,6 +1231,39 @@ def reset_mid_traffic():
                     reset_after=960, stalls=[(0, 930, 1, 6000)])
 
 
+READY_CLOCK = 3             # first clock after a reset in which pready may be high, clock 1 the first with rst_n high
+
+
+def _reset_first_clock(name, at):
+    """Three superframes of reset_mid_traffic's plan, the first two cut by a reset 960 symbols after their
+    strobe. The first burst's codeword is then still held in the block, whose responses are stalled, and the
+    second burst's preamble is on air. The access phase of a write of VNO 1's RING_BASE after the first reset,
+    and of a read of DET_ETA (reset value 0) after the second, is clock `at` after the reset."""
+    rng = gen.rng_for(name + '/impairments')
+    car = _qpsk_carrier()
+    vno = Vno(1, ring_base=0x10000000, ring_stride=3)
+    modcods = {3: (1 << 16) | (1 << 2) | 0}
+    plan = [gen.Slot(0, 1, 16, 940, 0x08), gen.Slot(0, 1, 944, 940, 0x08)]
+    phases = [Phase(superframe_symbols=1880, plans=[plan],
+                    sends=[[Transmit(impairment=_impairment(rng)) for _ in plan]]) for _ in range(3)]
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+    # DRAINED clear shortly before each reset, so the VNO holds pages when it comes
+    held = ['R %05x %08x %08x' % (vno_reg(1, VNO_STATUS), 0, 1 << 9)]
+    return Scenario(name, [car], [vno], modcods, [1], phases, noise_sigma=sigma, reset_after=960,
+                    stalls=[(0, 930, 1, 6000), (1, 930, 1, 6000)], late_ops=[(0, 955, held), (1, 955, held)],
+                    reset_accesses=[('write', at, vno_reg(1, RING_BASE), vno.ring_base), ('read', at, REG_DET_ETA, 0)])
+
+
+def reset_first_access():
+    """The access phases after the resets start in the first clock in which pready may rise."""
+    return _reset_first_clock('reset_first_access', READY_CLOCK)
+
+
+def reset_first_setup():
+    """The setup phases after the resets are in the first clock in which pready may rise."""
+    return _reset_first_clock('reset_first_setup', READY_CLOCK + 1)
+
+
 def mixed_rates():
     rng = gen.rng_for('mixed_rates/impairments')
     level = 3500.0
@@ -1314,6 +1371,8 @@ SCENARIOS = {
     'timestamp_wrap': timestamp_wrap,
     'mixed_rates': mixed_rates,
     'reset_mid_traffic': reset_mid_traffic,
+    'reset_first_access': reset_first_access,
+    'reset_first_setup': reset_first_setup,
     'one_carrier_qpsk': one_carrier_qpsk,
     'one_carrier_errors': one_carrier_errors,
 }
