@@ -1236,8 +1236,8 @@ READY_CLOCK = 3             # first clock after a reset in which pready may be h
 
 def _reset_first_clock(name, at):
     """Three superframes of reset_mid_traffic's plan, the first two cut by a reset 960 symbols after their
-    strobe. The first burst's codeword is then still held in the block, whose responses are stalled, and the
-    second burst's preamble is on air. The access phase of a write of VNO 1's RING_BASE after the first reset,
+    strobe. The first burst's codeword is then still held in the block, the VNO's write responses are stalled
+    and the second burst's preamble is on air. The access phase of a write of VNO 1's RING_BASE after the first reset,
     and of a read of DET_ETA (reset value 0) after the second, is clock `at` after the reset."""
     rng = gen.rng_for(name + '/impairments')
     car = _qpsk_carrier()
