@@ -718,11 +718,11 @@ module tb_top;
           int unsigned clocks, at;
           if (op == "RSTW") begin
             parsed = $sscanf(line, "%s %h %h %h %h", op, clocks, at, a, d);
-            if (!line_fields(line, parsed, 5, "apb.txt")) continue;
+            if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h")) continue;
             m = '1;
           end else begin
             parsed = $sscanf(line, "%s %h %h %h %h %h", op, clocks, at, a, d, m);
-            if (!line_fields(line, parsed, 6, "apb.txt")) continue;
+            if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h %h")) continue;
           end
           rst_n <= 1'b0;
           repeat (clocks) @(posedge clk);
