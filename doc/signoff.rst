@@ -19,14 +19,14 @@ Synthesis results
 -----------------
 
 The figures are the worst slack after synthesis, port buffering and electrical repair, without wires.
-They come from ``make synth`` on the sources of commit ``5837981`` with 3 jobs, with the units in two calls (``SYNTH_UNITS="ddc det mf hdr btp trk ldpc dmp"`` and then ``"lre sch out"`` after the last RTL change), then the block with ``SYNTH_UNITS=top``.
-Every unit was synthesized from these sources.
-The whole-block step ran alone on the machine (the layout runs and a CI run were stopped for its duration) under the 18 GB limit, took 16.5 minutes and peaked at 12.8 GB resident.
-The unit steps ran beside three layout runs and took 27 minutes of Yosys for ddc and under 9 for every other unit.
+They come from ``make synth`` on the RTL of this revision (unchanged since commit ``5cbae0b``) with 3 jobs.
+Nine units were synthesized in one call (``SYNTH_UNITS="ddc det mf lre hdr btp dmp sch out"``) beside three layout runs and several test runs, and took 46 minutes of Yosys for ddc and under 12 for every other unit.
+The trk and ldpc netlists are those of the earlier ``make synth SYNTH_UNITS=trk`` and ``SYNTH_UNITS=ldpc`` runs on the same sources and synthesis scripts, copied into the build folder, and the block step checked their source digests.
+The block step (``SYNTH_UNITS=top``) then ran beside three layout runs under the 18 GB limit and took 20 minutes.
 
 The column "Setup in the whole block" gives the worst path ending in each unit in the whole-block step.
 Its worst path is det's ``u_samp.win_word`` into ``fill_word`` with +0.69 ns, with no failing endpoint.
-Against the unit models, the worst path between units is hdr's ``hdr_code_pend`` into ldpc with +3.65 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
+Against the unit models, the worst path between units is hdr's ``hdr_code_pend`` into ldpc with +3.79 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
 
 .. list-table::
    :header-rows: 1
@@ -88,12 +88,12 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
      - +5.82
      - -0.76
    * - trk
-     - 234,987
+     - 232,435
      - 2
-     - 2.92
+     - 2.75
      - 0.53
-     - +2.01
-     - +4.24
+     - +1.76
+     - +4.12
      - -0.59
    * - dmp
      - 151,138
@@ -112,12 +112,12 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
      - +2.73
      - -0.79
    * - ldpc
-     - 160,951
+     - 164,258
      - 74
-     - 1.99
+     - 2.02
      - 5.39
-     - +1.57
-     - +1.57
+     - +1.51
+     - +1.51
      - -0.76
    * - out
      - 123,628
@@ -128,9 +128,9 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
      - +2.60
      - -0.76
    * - block
-     - 2,407,887
+     - 2,408,743
      - 102
-     - 29.22
+     - 29.09
      - 12.15
      -
      - +0.69, no failing endpoint
@@ -139,36 +139,8 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
 Hold is timed before clock-tree synthesis and hold repair, so the hold times of the SRAM data inputs show as negative here.
 Hold repair runs only in ``make pnr``.
 
-Two units changed after this run, and only those two were synthesized again, one job each, beside three layout runs and a CI run.
-The whole-block step was not run again, so the block row above is of ``5837981``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Change
-     - Cells
-     - SRAM macros
-     - Std-cell area (mm2)
-     - Setup, unit (ns)
-     - Hold (ns)
-   * - ``make synth SYNTH_UNITS=trk``
-     - estimator sums fetched at the CORDIC output
-     - 232,435
-     - 2
-     - 2.75
-     - +1.76
-     - -0.59
-   * - ``make synth SYNTH_UNITS=ldpc``
-     - min-sum offset per layer (DR-57)
-     - 164,258
-     - 74
-     - 2.02
-     - +1.51
-     - -0.76
-
-The worst setup path of trk is the ``dmp_seg_ready`` port into the segment scheduler, which the change does not touch.
-The worst setup path of ldpc runs from the matrix macro output into the prefetch layer register, and the offset subtract before the check RAM write is not on it.
+The worst setup path of trk as a unit is the ``dmp_seg_ready`` port into the segment scheduler.
+The worst setup path of ldpc runs from the matrix macro output into the prefetch layer register.
 
 Timing limits
 -------------
