@@ -120,7 +120,9 @@ There is one reset domain. While ``rst_n`` is low, and for two clocks after it r
 Reset clears all control state: every carrier, VNO and MODCOD entry is disabled, every plan region is empty, every code directory entry is invalid and every counter is zero.
 After reset every register of region 0 reads 0, except ``ID``, ``STATUS`` (AXI_IDLE is set) and the ``VNO_STATUS`` of every VNO (DRAINED is set).
 RAM contents (plan, UW table, matrix, buffers) are undefined after reset until software writes them.
-An APB access that starts in the first clock in which ``pready`` can rise completes normally.
+Counting clock 1 as the first clock with ``rst_n`` high, ``pready`` can rise from clock 3.
+An APB access whose access phase starts in clock 3 or later (setup phase in clock 2 or later) completes as at any other time, so a region 0 register answers in the second clock of the access phase, a write takes effect and a read returns the register.
+An access whose setup phase is in clock 1 waits in its access phase until ``pready`` rises.
 
 Note that a reset drops any AXI burst in progress. Before a reset, software must set ``CTRL.AXI_STOP`` and wait for ``STATUS.AXI_IDLE``, or reset the interconnect port as well.
 
