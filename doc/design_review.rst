@@ -204,7 +204,7 @@ A row whose test is not written yet says so and is also in the known-issues list
      - A W1C clear, an IRQ mask write, a RING_CONS write, a RESTART or disable, AXI_STOP, a quota or enable write, a plan write and a carrier disable could each meet a hardware event in one clock, and the specification gave no outcome for most of these pairs.
      - minor
      - The interface note lists every such pair with its outcome.
-     - 24 directed unit tests ``unit meet_out``, ``meet_sch``, ``meet_btp`` and ``meet_det``, one per pair
+     - 31 directed unit tests of the benches ``meet_out``, ``meet_sch``, ``meet_btp``, ``meet_det``, ``meet_ldpc`` and ``meet_hdr``, at least one per pair
    * - DR-39
      - VNO 3 has two records in flight, the first gets SLVERR and halts the ring, RESTART is written, and then the second record also gets SLVERR. The later error cleared the pending restart, so the ring stayed halted with nothing in flight until software wrote RESTART again (run confirmed, ``VNO_STATUS`` = 0x306).
      - serious
