@@ -1225,8 +1225,8 @@ def reset_mid_traffic():
     after = Phase(superframe_symbols=1880, plans=[plan],
                   sends=[[Transmit(impairment=_impairment(rng)) for _ in plan]])
     sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
-    # the reset lands in the second burst's payload, with the first burst's record written and its
-    # responses held back
+    # the reset lands 16 symbols into the second burst's preamble, with the first burst's record written
+    # and its responses held back
     return Scenario('reset_mid_traffic', [car], [vno], modcods, [1], [before, after], noise_sigma=sigma,
                     reset_after=960, stalls=[(0, 930, 1, 6000)])
 
