@@ -330,12 +330,16 @@ Other figures
 Tests
 -----
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in 38 scenarios of ``dv/tests.txt``.
+``dv/tests.txt`` has 157 entries: 113 unit lines (80 seeds of the unit benches, 31 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 40 top-level scenarios and 4 model scripts.
+Nine of them came after the CI run above: ``meet_btp plan_read_at_scan_read``, ``refused_write_at_scan_read`` and ``swap_at_strobe``, the three tests of ``meet_ldpc``, ``meet_hdr modcod_at_decision``, and the top-level ``reset_first_access`` and ``reset_first_setup``.
+``meet_btp plan_write_at_scan_read`` has since gained a check that the scan load is granted one clock after the write.
+
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 40 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
 Bus-functional models of the ADC (with gaps in valid), the timing source and the APB4 manager (``dv/common``) sit next to the AXI memory model.
-Several unit benches share their clock and watchdog, configuration access and signal declarations through include files in the same folder (``*.svh``).
+Unit benches share their clock and watchdog, case selection, port signals, configuration access, vector line helpers and RAM address pickers through include files in the same folder (``*.svh``).
 A ship-motion channel (Doppler ramp and oscillator phase noise at 14 GHz) runs in trk unit seeds and top-level scenarios.
 
 Timing-dependent outcomes are checked in a checking mode.
@@ -352,7 +356,46 @@ Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq
 * The same sweeps run over the clock in which a 'no detect' drop sets DROP (``irq_drop_sweep``) and an injected SLVERR sets BUS_ERROR (``irq_bus_error_sweep``). In both, every other line is held in every clock of the sweep, one of them high.
 * ``quota_exact`` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
-Every pair of requests that meet on one register or resource in the same clock has a directed test (Interface, section Requests that meet).
+Three top-level scenarios reset the block in mid traffic.
+In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the second burst, while the write responses of the first burst's record are held back, and the superframes after it are checked as in any scenario.
+``reset_first_access`` and ``reset_first_setup`` reset twice in the same way. After the first reset they write ``RING_BASE`` of VNO 1, and after the second they read ``DET_ETA``, which must read 0.
+Clock 1 is the first clock with ``rst_n`` high.
+In ``reset_first_access`` the access phase starts in clock 3, the first clock in which ``pready`` can rise, and in ``reset_first_setup`` the setup phase is in clock 3 and the access phase starts in clock 4.
+The testbench checks that ``pready`` is low in clocks 1 and 2 after every reset, that the access phase starts in the aimed clock, and that ``pready`` rises in the second clock of the access phase without PSLVERR.
+
+The same-clock cases of the interface note (Interface, section Requests that meet) are tested by the ``meet_*`` unit benches.
+Each test aims a request at the clock of a hardware event of one unit, or sweeps it over the clocks around the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - Bench
+     - Tests
+     - Requests and events
+   * - ``meet_out``
+     - 15
+     - statistics reads and several events on one counter, ``MF_OVF`` clear, ``VNO_STATUS`` clear and ``VNO_IRQ_MASK`` write at a status set, ``RING_CONS`` writes, RESTART and VNO disable at a release or an error response, ``CTRL.AXI_STOP`` at a burst start, and a record at the clock HALTED clears
+   * - ``meet_sch``
+     - 4
+     - VNO enable and ``VNO_QUOTA`` writes at an admission decision, ``VNO_ICAP`` write and VNO disable at a dispatch
+   * - ``meet_btp``
+     - 6
+     - shadow entry write, plan read and refused upper-word write at the scan read, swap request at the strobe and at the last entry of a superframe, and entry write at the strobe that makes the bank active
+   * - ``meet_det``
+     - 2
+     - carrier disable and enable at a window
+   * - ``meet_ldpc``
+     - 3
+     - code directory and matrix writes swept over an admission (``write_at_admission``) and over a passing header (``write_at_header``), and a second admission of a code in the clock its first is released (``admit_at_release``)
+   * - ``meet_hdr``
+     - 1
+     - MODCOD entry write swept over the header decision (``modcod_at_decision``)
+
+Other rows of that table are tested elsewhere.
+A demapping end in the clock its VNO is disabled runs in every ``unit sch`` seed, and a carrier disable in the clock of a refill pick in the det seeds ``disable_in_collect``, ``refill_across_disable`` and ``refill_across_pulse``.
+A window for a full carrier queue is dropped as 'plan conflict' in the det seed ``full_queue``.
+The overrun abort of a burst whose admission is pending cannot happen and has no directed test.
 
 Test limits
 -----------
@@ -376,10 +419,11 @@ At the eta of every scenario (0x4000) the model itself detects about a quarter o
 
 We found a weakness by reading the testbenches and scripts and have not fixed it: ``target_isolation_no_loss`` checks only B's losses (section Targets).
 
-The top-level testbench checks every field of the vector files whole against the number format that reads it, so a field such as ``12g4`` fails the run with its file, line and field number.
+The top-level testbench, its ADC model and the gate-level stand-in read the vector files through ``dv/common/dbd_vector_pkg.sv``, which checks every field whole against the number format that reads it, so a field such as ``12g4`` fails the run with its file, line and field number.
 This check came after the CI run, and it was run on ``one_carrier_qpsk`` and ``target_isolation`` and on copies of their files with one field corrupted, not on the other scenarios.
 
 The ``meet_out`` and ``meet_btp`` benches use a few internal signals of out and btp to place a request in the exact clock, so a rename there breaks their build.
+``meet_ldpc``, ``meet_hdr`` and ``meet_det`` use only the ports of their unit.
 ``meet_sch`` reads its three at the ports of the formal checker bound into sch, whose bind is the only place that names them, and its four tests were run again on that change.
 
 Verilator accepts signals named ``unused*`` without a waiver line, because that is its default ``--unused-regexp``.
@@ -416,6 +460,9 @@ CI targets
      - The 30 planted faults of ``dv/mutants.tsv``, each applied to a copy and run against its test, one mutant per core at once, those with a proof first, the copies sharing one ccache cache. A warning of an eqy proof fails unless ``dv/mutants/waivers.txt`` or ``syn/elab_waivers.txt`` waives it.
    * - ``make model``
      - The frequency target and the decoding loss of the ten default codes on the model, outside CI (about 30 to 75 minutes on 2 workers, depending on the load of the machine, section Decoding loss).
+
+The warning checks of ``make elab``, ``test``, ``coverage``, ``formal`` and ``mutants`` run through ``scripts/check_warnings.sh``.
+A waiver there is an extended regular expression under a comment line that gives its reason, and a waiver without a reason or a missing log fails the target as a warning does.
 
 CI time
 -------
