@@ -132,6 +132,7 @@ module dbd_out_track (
   reg [OUT_NBURST_W-1:0] n0_wait[0:DBD_NVNO-1];
   reg [OUT_NBURST_W-1:0] n1_wait[0:DBD_NVNO-1];
   reg writing_one;
+  reg error_now;
 
   always @(*) begin
     for (i = 0; i < DBD_NVNO; i = i + 1) begin
@@ -145,6 +146,7 @@ module dbd_out_track (
       n1_wait[i] = s1_wait[i];
 
       // A response belongs to the older record while it still waits for one.
+      error_now  = resp_valid && resp_err && (resp_vno == i[DBD_VNO_W-1:0]);
       if (resp_valid && (resp_vno == i[DBD_VNO_W-1:0])) begin
         if (s_valid[i][0] && (s0_wait[i] != {OUT_NBURST_W{1'b0}})) begin
           n0_wait[i] = s0_wait[i] - 1'b1;
@@ -177,17 +179,18 @@ module dbd_out_track (
         n1_wait[i] = {OUT_NBURST_W{1'b0}};
       end
 
+      // A record that starts in the clock of an error response is already behind the halt.
       if (start_valid && (start_vno == i[DBD_VNO_W-1:0])) begin
         if (n_valid[i][0]) begin
           n_valid[i][1] = 1'b1;
-          n_bad[i][1]   = ring_halted[i];
+          n_bad[i][1]   = ring_halted[i] || error_now;
           n_all[i][1]   = 1'b0;
           n_crc[i][1]   = start_crc_ok;
           n1_desc[i]    = start_desc;
           n1_wait[i]    = {OUT_NBURST_W{1'b0}};
         end else begin
           n_valid[i][0] = 1'b1;
-          n_bad[i][0]   = ring_halted[i];
+          n_bad[i][0]   = ring_halted[i] || error_now;
           n_all[i][0]   = 1'b0;
           n_crc[i][0]   = start_crc_ok;
           n0_desc[i]    = start_desc;
