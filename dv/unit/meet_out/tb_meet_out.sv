@@ -553,6 +553,59 @@ module tb_meet_out;
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd1, "bus error drops");
   endtask
 
+  // Releases of record B of bus_error_at_record_start, by port.
+  int b_desc = -1;
+  int b_released_bad = 0;
+  int b_released_good = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && out_rel_valid && b_desc >= 0 && out_rel_desc == b_desc[6:0]) begin
+      if (out_rel_err) b_released_bad++;
+      else b_released_good++;
+    end
+  end
+
+  // A waits for its response while B starts, and A's SLVERR comes in the clock in which B's start
+  // reaches the tracker. Both must end as 'bus error' with RING_PROD left at 0.
+  task automatic t_bus_error_at_record_start();
+    int guard = 0;
+    ring_setup(3, 2);
+    reserve(3);
+    reserve(3);
+    send_record(3);
+    b_desc = next_desc;
+    send_record(3);
+
+    while (!(dut.u_track.start_valid && dut.u_track.start_vno == 3'd3 &&
+             dut.u_track.start_desc == b_desc[6:0])) begin
+      tick();
+      if (++guard > 200) begin
+        fail("record B never started");
+        return;
+      end
+    end
+    if (aw_seen[3] != 1) fail($sformatf("A sent %0d bursts before B's start, expected 1", aw_seen[3]));
+    respond(3, 2'b10);
+    meet(dut.u_track.start_valid && dut.u_track.start_vno == 3'd3 &&
+         dut.u_track.start_desc == b_desc[6:0] && dut.u_track.s_valid[3] == 2'b01 &&
+         dut.u_track.s_all[3][0] && dut.u_track.s0_wait[3] == 1 &&
+         dut.u_track.resp_valid && dut.u_track.resp_err && dut.u_track.resp_vno == 3'd3,
+         "SLVERR for A in the clock of B's start");
+    $display("aim: B start and A SLVERR at cycle %0d", cycle);
+
+    // A is answered, so every later burst gets an OKAY
+    void'(okay_owed.pop_front());
+    auto_okay = 1'b1;
+    tick(60);
+    if (b_released_good != 0) fail("record B released as good");
+    if (b_released_bad != 1) fail($sformatf("record B released %0d times as an error, expected 1",
+                                            b_released_bad));
+    rd_check(vreg(3, RING_PROD), 32'hFFFF, 32'd0, "RING_PROD");
+    rd_check(vreg(3, VNO_STATUS), 32'h103, 32'h102, "HALTED and BUS_ERROR set, RECORD clear");
+    rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
+    rd_check(creg(3, DBD_EVT_RECORD), 32'hFFFF_FFFF, 32'd0, "records written");
+  endtask
+
   // RUN
   string test_name;
 
@@ -604,6 +657,7 @@ module tb_meet_out;
       "disable_at_bus_error": t_disable_at_bus_error();
       "stop_at_burst_start": t_stop_at_burst_start();
       "record_at_unhalt": t_record_at_unhalt();
+      "bus_error_at_record_start": t_bus_error_at_record_start();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     end_case("tb_meet_out", test_name);
