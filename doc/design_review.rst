@@ -300,3 +300,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - The offset is held per layer in the two spare bits of the matrix word (OFFSET, the offset minus 1, 1 to 4). The decoder takes it from the layer's last word, and it travels with the edge to the lanes. The two rate-1/3 default codes use 2 and the others 1 (``scripts/gen_codes.py``). Widths, the directory copy and the other units are unchanged.
      - ``make model`` (n6144_r1_3 0.17 dB, n1536_r1_3 0.10 dB, the other eight unchanged); every ``unit ldpc`` seed bit-exact to the model, with a stall code whose layers take offsets 1 to 4 and whose words before each layer's last carry other fields (``storm_front`` fails when the lanes take the offset of a layer's first word); checker property ``a_beta_copies`` and cover ``c_beta_max``; top-level ``random_north_sea`` (rate-1/3 records)
+   * - DR-58
+     - VNO 3 has record A built and waiting for its write response while the builder starts record B. A's response is SLVERR in the clock in which B's start reaches the tracker. The tracker marked only A as bad and took B's state from the halt flag, which rises one clock later, so B was released as good. RING_PROD then moved over A's failed entry, the records-written counter counted B and RECORD was set (run confirmed, ``VNO_STATUS`` = 0x307, RING_PROD = 1).
+     - serious
+     - A record that starts in the clock of an error response of its VNO is marked bad, like a record that starts while the ring is halted.
+     - ``unit meet_out bus_error_at_record_start`` (aimed at that clock, fails without the fix on checker property ``a_good_no_error`` and on RING_PROD, ``VNO_STATUS`` and both counters); the other ``meet_out`` cases, every ``unit out`` and ``backend`` seed and the top-level bus error scenarios
