@@ -12,9 +12,10 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``e2c8c7b``, with an empty HOME and an empty ccache cache, held to two cores (``taskset -c 0,1``) of the eight-core machine.
-Up to three layout runs, a second CI run of the same sources (stopped part way), the ldpc synthesis and a gate-level build ran on the other six cores and were kept off these two, so the cores were the run's own and memory and disk were shared.
-It was green in 4,226 s, or 70 minutes.
+We ran it on a clean clone of commit ``f5c78e8``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, the whole-block gate-level test and several test runs of the fix below, so cores, memory and disk were shared.
+It was green in 5,525 s, or 92 minutes.
+That commit is this revision without the one-line fix of DR-58 in ``dbd_out_track`` and its test ``meet_out bus_error_at_record_start``, which is the only entry of ``dv/tests.txt`` that the run did not have.
+The fix was run with ``make lint``, both out formal tasks, every ``out``, ``meet_out`` and ``backend`` entry of ``dv/tests.txt`` and the top-level scenarios ``one_carrier_qpsk``, ``bus_error``, ``irq_bus_error``, ``irq_bus_error_sweep``, ``vno_disable_traffic``, ``ring_full_adjacent`` and the four random scenarios, all passing.
 
 .. list-table::
    :header-rows: 1
@@ -25,24 +26,24 @@ It was green in 4,226 s, or 70 minutes.
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (55 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (51 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net (37 s).
+     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (38 s).
    * - Tests
      - ``make test``
-     - All 148 entries of ``dv/tests.txt`` pass (106 unit and back-end runs with the ``meet_*`` benches, 38 top-level scenarios, 4 model scripts), none marked known. Each also fails on a non-zero simulator or check exit (3,178 s).
+     - All 157 entries of ``dv/tests.txt`` pass (113 unit and back-end runs with the ``meet_*`` benches, 40 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (4,335 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 98.8% of lines (8,058 of 8,152) and 98.0% of branches (3,837 of 3,914), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit, and ``dv/cover_holes.txt`` lists none (6 s).
+     - 98.9% of lines (8,060 of 8,152) and 98.1% of branches (3,839 of 3,914), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (7 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass (255 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (453 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (695 s).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (640 s).
 
-On commit ``5837981`` the same run was green beside three layout runs, ``make synth`` and ``make gl_test`` on all eight cores, in 3,611 s of running time, with 98.7% of lines, 97.9% of branches and 21 unit checker cover points.
+On commit ``e2c8c7b`` the same run, held to two cores, was green in 4,226 s with 148 entries, and on ``5837981`` beside other runs on all eight cores in 3,611 s.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -427,6 +428,18 @@ The ``meet_out`` and ``meet_btp`` benches use a few internal signals of out and 
 ``meet_sch`` reads its three at the ports of the formal checker bound into sch, whose bind is the only place that names them, and its four tests were run again on that change.
 
 Verilator accepts signals named ``unused*`` without a waiver line, because that is its default ``--unused-regexp``.
+
+Checkers
+--------
+
+A read of the RTL against the checkers found assertions that restate the expression they check, so they can fail only when that expression itself is edited (a mutant can still trip them):
+
+* ``dbd_sch_sva``: ``a_dmp_priority``, ``a_dmp_req_stable`` (its antecedent never holds), ``a_grant_needs_req``, ``a_one_grant``, ``a_pop_nonempty``, ``a_pop_enabled``, ``a_push_enabled``, ``a_pops_apart`` and ``a_pop_positive``.
+* ``dbd_out_sva``: ``a_len``, ``a_rec_ready``, and ``a_restart_clears`` with ``a_clear_asked``, which model the pending restart the way the RTL does.
+* ``dbd_ldpc_sva``: ``a_no_read_of_pending``, ``a_fetch_pop`` and ``a_check_port``.
+
+They should be replaced by checks against counts or scoreboards built from the ports, as ``a_wlast_beat`` already is, and that has not been done.
+The same read found the fault of DR-58 (Design review), which no checker covered.
 
 Formal limits
 -------------

@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Not met: the layout checks of `make pnr` for several units (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. A fault found by reading the RTL in this revision, where a bus error in the clock of a later record start let that record pass as written (Design review, DR-58), is fixed. Not met: the layout checks of `make pnr` for most units, which have not been run to the end (Known issues).
 
 ## Features
 
@@ -75,14 +75,14 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and tests of this revision apart from the later test changes that the Results note names, held to two cores of a shared eight-core machine. The target figures of `make test` were measured on `5837981` and their scenarios pass unchanged on `e2c8c7b`. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared eight-core machine beside three layout runs and the gate-level runs. That commit is this revision without the one-line fix of DR-58 in `dbd_out_track` and its test `meet_out bus_error_at_record_start`, which were run with lint, the out formal tasks, every out, meet_out and backend unit test and 11 top-level scenarios. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
 | Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
-| Self-checking tests | all 148 entries of `dv/tests.txt` pass, 38 of them top-level scenarios | `make test` |
-| 90% of lines and branches, test plan cover points | 98.8% of lines, 98.0% of branches, 24 of 24 cover points | `make coverage` |
+| Self-checking tests | all 157 entries of `dv/tests.txt` pass, 40 of them top-level scenarios, and no tool warning without a waiver | `make test` |
+| 90% of lines and branches, test plan cover points | 98.9% of lines, 98.1% of branches, 24 of 24 cover points, 22 of 22 checker cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
@@ -90,10 +90,10 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
-| Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint (`5837981`); trk +1.76 ns and ldpc +1.51 ns as units on this revision | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 10 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
-| Netlist leaves reset from X with control outputs known | pass, whole block without buffers (`5837981`); the trk and ldpc netlists of this revision pass inside the RTL top | `make gl_reset GL_BUFFERS=0`, `GL_UNIT=trk`, `GL_UNIT=ldpc` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (`5837981`), and with this revision's trk netlist inside the RTL top | `make gl_test GL_BUFFERS=0`, `GL_UNIT=trk` |
+| Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,408,743 cells (RTL before the DR-58 fix); out with the fix +2.77 ns as a unit | `make synth` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 12 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Netlist leaves reset from X with control outputs known | pass, whole block without buffers (RTL before the DR-58 fix); the out netlist with the fix passes inside the RTL top | `make gl_reset GL_BUFFERS=0`, `GL_UNIT=out` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (RTL before the DR-58 fix); the run with the out netlist of the fix inside the RTL top had not finished when this table was written | `make gl_test GL_BUFFERS=0`, `GL_UNIT=out` |
 
 ## Layout
 
@@ -112,7 +112,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. det_sym, det_gardner and dmp_proj were laid out on this revision's sources and flow settings. hdr and btp were laid out on the revision before and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values, and their run folders are on another machine.
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. det_sym, det_winq, det_gardner, det_samp and dmp_proj were laid out on the sources and flow settings of this revision. hdr and btp were laid out on the revision before and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values, and their run folders are on another machine.
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
@@ -127,19 +127,19 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
+| det_samp | full | 24787 | 0.392 | 0 | 0 | 0.378 | 0.444 | 3.025 | 0.167 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 | dmp_proj | full | 13053 | 0.171 | 0 | 0 | 1.015 | 0.406 | 5.546 | 0.161 |
 <!-- pnr table end -->
 
 ## Known issues
 
-- Layout: hdr misses hold by 0.10 ns (slow) and 0.06 ns (fast) on its soft-bit SRAM inputs after detailed routing (`make pnr`, third attempt), and its fourth run, with a 0.35 ns margin, stopped at the flow's hold-buffer limit in clock-tree synthesis: the flow repairs hold only before detailed routing.
-- Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`): hold repair hits the flow's buffer limit first, and its run with the hold hook of `syn/hold_repair.tcl` was not started.
-- Layout: det_winq stops in clock-tree synthesis at +0.17 ns hold against the 0.2 ns margin (`make pnr`): the same buffer limit, and its run with the hold hook was not started.
+- Layout: hdr's best run misses hold by 0.10 ns (slow) and 0.06 ns (fast) on its soft-bit SRAM inputs after detailed routing (`make pnr`, third of five attempts), and its fifth, with the hold hook, was still in detailed routing when this revision was written.
+- Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`, second attempt): hold repair hits the flow's buffer limit first, and its run with the hold hook of `syn/hold_repair.tcl` was not started.
 - Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
 - Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
-- Layout: mf_ctl has no result (`make pnr`): its run was stopped in detailed routing to free the machine.
-- Layout: det_taps, det_metric, det_acq, det_samp, det_buf, det_interp, dmp_metric and dmp_demap have no result (`make pnr`): not run to the end.
+- Layout: mf_ctl has no result (`make pnr`): its run was in its last detailed-routing pass when this revision was written.
+- Layout: det_taps, det_metric, det_acq, det_buf, det_interp, dmp_metric and dmp_demap have no result (`make pnr`): not run to the end (det_buf's first run overflowed in global routing at 30 um halos and its second, with the wide halo, had just started).
 - Layout: lre (6 runs) and trk (8 runs, none of this revision's trk) have no result (`make pnr`): not run to the end.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
@@ -147,8 +147,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Timing: fan-out register copies are not reviewed against the block timing, so unneeded copies remain and some may merge (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
-- Gate level: neither check ran per unit on the netlists of `5837981` (`GL_UNIT=x`), because a unit's Verilator build takes about 40 minutes.
-- Gate level: the whole-block checks are of `5837981`; trk and ldpc, changed since, passed `make synth` and `make gl_reset` as units only (trk also `make gl_test`), because the block step needs the machine alone.
+- Gate level: the whole-block netlist is of the RTL before the one-line fix of DR-58 in `dbd_out_track`, and only the out netlist was made and checked again after it, because the block checks take about two hours.
 - Timing: the trk estimator fetches its sums from the reader over a path across `trk_est` and `trk_rd_req` that only `make synth` has timed, because no trk layout run of this revision was made.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
@@ -170,4 +169,14 @@ The CI rows are of `.ci/run` on a clean clone of commit `e2c8c7b`, the RTL and t
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Test weakness: the `meet_out` and `meet_btp` benches use internal signals of out and btp that no bound checker carries, so a rename there breaks their build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
-- CI time: `.ci/run` took 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 38 top-level scenarios of about 80 CPU seconds each.
+- Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
+- Lint: `make synth` and `make pnr` print the same read_slang warnings that `syn/elab_waivers.txt` waives for `make elab` (loop indices and a function argument without a reset value), and no check reads them there.
+- Review: hdr admits a burst whose MODCOD names a code directory entry with LAYERS = 0, where the Interface note admits only after LAYERS is set, and the decoder then reads past the codeword; found by reading, not yet tested, and software that loads its codes first never meets it.
+- Review: the round-robin searches of btp_scan, det_ctx and det_samp wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units is full size.
+- Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
+- Review: several assertions of the sch, out and ldpc checkers restate the RTL expression they check (Results, section Checkers), so they fail only when that expression is edited.
+- Spec gap: the same-clock rule for a codeword completion and a VNO disable does not say whether completion is the end of demapping or of decoding; at the end of decoding the record is written.
+- Test gap: `meet_ldpc` writes the code tables with no decode in flight, so the answer delayed by the decoder's matrix reads is not aimed at.
+- Test gap: the Interface note does not define the clock in which det picks a buffer refill, so no same-clock test aims a carrier disable at it.
+- Test weakness: `meet_ldpc` and `meet_hdr` keep their own clock, watchdog and case code instead of the shared bench includes.
+- CI time: `.ci/run` took 92 minutes on the shared machine beside three layout runs (`f5c78e8`) and 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 40 top-level scenarios of about 80 CPU seconds each.
