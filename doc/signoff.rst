@@ -282,7 +282,7 @@ These runs were made with ``make pnr`` at two or three threads, three at a time,
 * det_winq, with the hook, meets every check. Its flow repair to 0.05 ns found no violation, and the hook inserted 2,345 hold buffers to reach 0.35 ns. The run was resumed in detailed routing from its own clock-tree and global-route results after the machine it started on was stopped.
 * hdr, with a flow margin of 0.35 ns for every repair, stopped in clock-tree synthesis at the buffer limit (5,348 buffers, hold +0.22 ns against the 0.35 ns margin). Its next run resumed from that run's placement with the hook: the flow's repair inserted 3,773 buffers to 0.2 ns and the hook 2,515 more to 0.35 ns. The placement steps repair setup only, so the hold margin of the earlier settings did not reach them. It was still in detailed routing when this note was written.
 * mf_ctl (37,665 cells at 8 carriers) and det_samp were resumed in detailed routing from their own global routes of the same sources and settings. det_samp meets every check. mf_ctl was in its last detailed-routing pass, after antenna repair, with no violation left in the pass before, when this note was written.
-* det_buf stopped in global routing with congestion around its two 2048 x 64 macros (4,914 overflow at 30 um halos), so it now runs with the wide halo and core of sch and out. That run had just started when this note was written.
+* det_buf stopped in global routing with congestion around its two 2048 x 64 macros (4,914 overflow at 30 um halos), so it now runs with the wide halo and core of sch and out. That run had no overflow in its first global route, but after clock-tree synthesis it missed setup by 4.30 ns, and the buffers of the timing repair after global routing left congestion (GRT-0116), where it stopped. The failing path runs from the ``acq_hot`` input to the ``acq_ovr`` output and has no flop inside det_buf, so the two port budgets leave it 5 ns, while the whole block times it between its real end points (section Synthesis results, det +0.69 ns). A layout run of det_buf needs a budget for such feedthrough paths (a ``set_max_delay`` with its reason) or a register on ``acq_ovr``, and neither has been made.
 * out, sch, ldpc, lre, trk, det_taps, det_metric, det_acq, det_interp, dmp_metric and dmp_demap were not started. trk and ldpc have no run of the sources of this revision, and out has none since the fix of DR-58.
 
 Gate-level checks
@@ -399,7 +399,7 @@ Gate-level results
 
 The netlists of this revision come from the ``make synth`` run of section Synthesis results, whose RTL is unchanged from commit ``5cbae0b`` until the one-line fix of DR-58 in ``dbd_out_track``.
 On that netlist the whole block passes ``make gl_test GL_BUFFERS=0`` (``one_carrier_qpsk``, 455 checks, 8 AXI bursts and 326 APB accesses, built in 4,446 s and run in 1,917 s) and ``make gl_reset GL_BUFFERS=0`` (built in 198 s, run in 130 s), beside three layout runs and a CI run.
-After the fix, out alone was synthesized again (``make synth SYNTH_UNITS=out``, 123,821 cells, +2.77 ns) and its netlist passes ``make gl_reset GL_UNIT=out`` (built in 58 s, run in 27 s) inside the RTL top. Its ``make gl_test GL_UNIT=out`` run had not finished when this note was written.
+After the fix, out alone was synthesized again (``make synth SYNTH_UNITS=out``, 123,821 cells, +2.77 ns) and its netlist passes ``make gl_reset GL_UNIT=out`` (built in 58 s, run in 27 s) and ``make gl_test GL_UNIT=out`` (``one_carrier_qpsk``, 455 checks, built in 3,994 s and run in 74 s) inside the RTL top.
 The whole block was not synthesized or checked again after the fix.
 Memory was not recorded for these runs.
 

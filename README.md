@@ -93,7 +93,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared 
 | Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,408,743 cells (RTL before the DR-58 fix); out with the fix +2.77 ns as a unit | `make synth` |
 | Layout: routed, no router DRC, no negative slack at either corner | met by 12 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block without buffers (RTL before the DR-58 fix); the out netlist with the fix passes inside the RTL top | `make gl_reset GL_BUFFERS=0`, `GL_UNIT=out` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (RTL before the DR-58 fix); the run with the out netlist of the fix inside the RTL top had not finished when this table was written | `make gl_test GL_BUFFERS=0`, `GL_UNIT=out` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (RTL before the DR-58 fix); the out netlist of the fix inside the RTL top passes too | `make gl_test GL_BUFFERS=0`, `GL_UNIT=out` |
 
 ## Layout
 
@@ -139,7 +139,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared 
 - Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
 - Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
 - Layout: mf_ctl has no result (`make pnr`): its run was in its last detailed-routing pass when this revision was written.
-- Layout: det_taps, det_metric, det_acq, det_buf, det_interp, dmp_metric and dmp_demap have no result (`make pnr`): not run to the end (det_buf's first run overflowed in global routing at 30 um halos and its second, with the wide halo, had just started).
+- Layout: det_buf misses setup by 4.30 ns after clock-tree synthesis and stopped with congestion in the global route after timing repair (`make pnr`, second attempt), because its path from the `acq_hot` input to the `acq_ovr` output has no flop inside det_buf and gets only the 5 ns between two port budgets. In the whole block `make synth` times it with the rest of det (+0.69 ns).
+- Layout: det_taps, det_metric, det_acq, det_interp, dmp_metric and dmp_demap have no result (`make pnr`): not started, because the machine's layout time went to the runs above.
 - Layout: lre (6 runs) and trk (8 runs, none of this revision's trk) have no result (`make pnr`): not run to the end.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
