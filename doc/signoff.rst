@@ -280,8 +280,8 @@ These runs were made with ``make pnr`` at two or three threads, three at a time,
 * det_sym, with the hook, meets every check. The flow's repair inserted 56 hold buffers and the hook 615.
 * det_gardner and dmp_proj, with the flow's settings, meet every check.
 * det_winq, with the hook, meets every check. Its flow repair to 0.05 ns found no violation, and the hook inserted 2,345 hold buffers to reach 0.35 ns. The run was resumed in detailed routing from its own clock-tree and global-route results after the machine it started on was stopped.
-* hdr, with a flow margin of 0.35 ns for every repair, stopped in clock-tree synthesis at the buffer limit (5,348 buffers, hold +0.22 ns against the 0.35 ns margin). Its next run resumed from that run's placement with the hook: the flow's repair inserted 3,773 buffers to 0.2 ns and the hook 2,515 more to 0.35 ns. The placement steps repair setup only, so the hold margin of the earlier settings did not reach them. It was still in detailed routing when this note was written.
-* mf_ctl (37,665 cells at 8 carriers) and det_samp were resumed in detailed routing from their own global routes of the same sources and settings. det_samp meets every check. mf_ctl was in its last detailed-routing pass, after antenna repair, with no violation left in the pass before, when this note was written.
+* hdr, with a flow margin of 0.35 ns for every repair, stopped in clock-tree synthesis at the buffer limit (5,348 buffers, hold +0.22 ns against the 0.35 ns margin). Its next run resumed from that run's placement with the hook: the flow's repair inserted 3,773 buffers to 0.2 ns and the hook 2,515 more to 0.35 ns. The placement steps repair setup only, so the hold margin of the earlier settings did not reach them. When this note was written it was in the antenna repair that follows detailed routing, with no routing violation and one antenna violation left.
+* mf_ctl (37,665 cells at 8 carriers) and det_samp were resumed in detailed routing from their own global routes of the same sources and settings. det_samp meets every check. mf_ctl was in the same state as hdr when this note was written, with no routing violation and one antenna violation left.
 * det_buf stopped in global routing with congestion around its two 2048 x 64 macros (4,914 overflow at 30 um halos), so it now runs with the wide halo and core of sch and out. That run had no overflow in its first global route, but after clock-tree synthesis it missed setup by 4.30 ns, and the buffers of the timing repair after global routing left congestion (GRT-0116), where it stopped. The failing path runs from the ``acq_hot`` input to the ``acq_ovr`` output and has no flop inside det_buf, so the two port budgets leave it 5 ns, while the whole block times it between its real end points (section Synthesis results, det +0.69 ns). A layout run of det_buf needs a budget for such feedthrough paths (a ``set_max_delay`` with its reason) or a register on ``acq_ovr``, and neither has been made.
 * out, sch, ldpc, lre, trk, det_taps, det_metric, det_acq, det_interp, dmp_metric and dmp_demap were not started. trk and ldpc have no run of the sources of this revision, and out has none since the fix of DR-58.
 

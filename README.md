@@ -134,11 +134,11 @@ The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared 
 
 ## Known issues
 
-- Layout: hdr's best run misses hold by 0.10 ns (slow) and 0.06 ns (fast) on its soft-bit SRAM inputs after detailed routing (`make pnr`, third of five attempts), and its fifth, with the hold hook, was still in detailed routing when this revision was written.
+- Layout: hdr's best run misses hold by 0.10 ns (slow) and 0.06 ns (fast) on its soft-bit SRAM inputs after detailed routing (`make pnr`, third of five attempts), and its fifth, with the hold hook, was in antenna repair after detailed routing when this revision was written.
 - Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`, second attempt): hold repair hits the flow's buffer limit first, and its run with the hold hook of `syn/hold_repair.tcl` was not started.
 - Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
 - Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
-- Layout: mf_ctl has no result (`make pnr`): its run was in its last detailed-routing pass when this revision was written.
+- Layout: mf_ctl has no result (`make pnr`): its run was in antenna repair after detailed routing when this revision was written.
 - Layout: det_buf misses setup by 4.30 ns after clock-tree synthesis and stopped with congestion in the global route after timing repair (`make pnr`, second attempt), because its path from the `acq_hot` input to the `acq_ovr` output has no flop inside det_buf and gets only the 5 ns between two port budgets. In the whole block `make synth` times it with the rest of det (+0.69 ns).
 - Layout: det_taps, det_metric, det_acq, det_interp, dmp_metric and dmp_demap have no result (`make pnr`): not started, because the machine's layout time went to the runs above.
 - Layout: lre (6 runs) and trk (8 runs, none of this revision's trk) have no result (`make pnr`): not run to the end.
