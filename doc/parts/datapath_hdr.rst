@@ -126,7 +126,7 @@ The checks are made in this order, and the first that fails decides:
 
 #. A distance above ``cfg_hdr_dmax`` is the drop 'header error' (``DBD_EVT_HDR_ERROR``).
 #. ``H[5:3]`` must equal the slot's VNO.
-#. E must be valid, with a modulation other than 3.
+#. E must be valid, with a modulation other than 3, and ``ldpc_dir`` entry ``E.code`` must have LAYERS other than 0.
 #. Bit ``H[2:0]`` of the slot's MODCOD mask must be set.
 #. The burst must fit: ``L0 + 32 + S + S/16 <= len``, with ``S = N/m`` as below.
 

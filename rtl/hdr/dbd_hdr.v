@@ -323,7 +323,8 @@ module dbd_hdr (
 
   wire dist_error = (fht_dist > {{(HDR_DIST_W - HDR_DMAX_W) {1'b0}}, dmax_copy});
   wire vno_ok = (tag_vno == ctx_vno[fht_car]);
-  wire entry_ok = mc[DBD_MC_VALID_BIT] && (mc_mod != HDR_MOD_RSVD);
+  wire code_loaded = |dir_entry[mc_code][DBD_DIR_LAYERS_LSB+:DBD_LAYERS_W];
+  wire entry_ok = mc[DBD_MC_VALID_BIT] && (mc_mod != HDR_MOD_RSVD) && code_loaded;
   wire mask_ok = ctx_mcmask[fht_car][modcod];
   wire fit_ok = (burst_len <= {1'b0, ctx_len[fht_car]});
   wire pass = !dist_error && vno_ok && entry_ok && mask_ok && fit_ok;

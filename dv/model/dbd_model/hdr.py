@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import rm
+from .codes import DIR_LAYERS_LSB
 
 EVT_HDR_ERROR = 6
 EVT_HDR_MISMATCH = 7
@@ -59,13 +60,14 @@ class Decision:
     admission: dict = field(default_factory=dict)
 
 
-def validate(h6, distance, slot, entry, dmax):
+def validate(h6, distance, slot, entry, dmax, directory):
     if distance > dmax:
         return EVT_HDR_ERROR
     if (h6 >> 3) & 7 != slot.vno:
         return EVT_HDR_MISMATCH
     mod = entry & 3
-    if not (entry >> MC_VALID_BIT) & 1 or mod == 3:
+    layers = (directory[(entry >> 2) & 0xF] >> DIR_LAYERS_LSB) & 0x7F
+    if not (entry >> MC_VALID_BIT) & 1 or mod == 3 or layers == 0:
         return EVT_HDR_MISMATCH
     if not (slot.mcmask >> (h6 & 7)) & 1:
         return EVT_HDR_MISMATCH
@@ -122,7 +124,7 @@ class Unit:
         h6, bits, distance = decode([s[0] for s in symbols], [s[1] for s in symbols])
         slot = self.slots[car]
         entry = self.table[h6 & 7]
-        event = validate(h6, distance, slot, entry, self.dmax)
+        event = validate(h6, distance, slot, entry, self.dmax, self.directory)
         decision = Decision(car, event is None, bits_word(bits), entry, h6, distance, event)
         self.results.append((car, int(event is None), decision.bits, entry))
         if event is not None:

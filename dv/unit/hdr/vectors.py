@@ -15,12 +15,17 @@ def hx(value, bits):
     return fx.hexw(value, bits)
 
 
-def modcod_table(rng):
-    """Eight entries: valid QPSK, 8PSK and 16APSK codes, one reserved modulation, one invalid."""
+def modcod_table(rng, unloaded=False):
+    """Eight entries: valid QPSK, 8PSK and 16APSK codes, one reserved modulation, one invalid.
+
+    With unloaded set, entries 1 and 4 name directory entries 11 and 14, which hold no code.
+    """
     table = []
     for entry in range(8):
         mod = entry % 3
         code = int(rng.integers(0, 10))
+        if unloaded and entry in (1, 4):
+            code = 10 + entry
         long_bit = 1 if code >= 5 else 0
         ring = int(rng.integers(64, 110))
         value = mod | (code << 2) | (ring << 6) | (long_bit << 14) | (1 << 16)
@@ -41,7 +46,8 @@ def build(seed_name):
         entry = code_dict[index].directory_entry() if index in code_dict else 0
         unit.directory[index] = entry
         lines.append('L %x %s' % (index, hx(entry, 33)))
-    table = modcod_table(rng)
+    unloaded = seed_name == 'unloaded_code'
+    table = modcod_table(rng, unloaded)
     for address, value in enumerate(table):
         written = value | (1 << 15) | (int(rng.integers(0, 1 << 15)) << 17)
         err = unit.config_write(address, written)
@@ -96,7 +102,7 @@ def build(seed_name):
             # table and threshold changes only while no header is being decided
             lines.append('W %x' % DECIDE_WAIT)
             address = int(rng.integers(0, 8))
-            value = modcod_table(rng)[address]
+            value = modcod_table(rng, unloaded)[address]
             err = unit.config_write(address, value)
             lines.append('T %x %s %x' % (address, hx(value, 32), int(err)))
             unit.dmax = int(rng.integers(1, 8))
