@@ -305,3 +305,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - A record that starts in the clock of an error response of its VNO is marked bad, like a record that starts while the ring is halted.
      - ``unit meet_out bus_error_at_record_start`` (aimed at that clock, fails without the fix on checker property ``a_good_no_error`` and on RING_PROD, ``VNO_STATUS`` and both counters); the other ``meet_out`` cases, every ``unit out`` and ``backend`` seed and the top-level bus error scenarios
+   * - DR-59
+     - MODCOD entry 1 names code 11, whose directory entry software has not written yet (LAYERS = 0). A header that selects entry 1 passed, so the burst was admitted with a directory copy of no layers and no columns, and the decoder then read matrix and posterior words the code does not own.
+     - serious
+     - Check 3 of the header validation also requires LAYERS other than 0 in the named directory entry, so such a header is the drop 'header mismatch' and writes no LLR.
+     - ``unit hdr unloaded_code`` (MODCOD entries 1 and 4 name empty directory entries; fails without the fix with 42 errors); the other ``unit hdr`` seeds and ``meet_hdr``
