@@ -414,8 +414,10 @@ A row below names a write "in the clock" of an event when the event falls in tha
      - the strobe sees the request
    * - overrun abort of a burst whose admission is pending
      - cannot happen, because det reads no samples of a burst while its admission is pending
-   * - codeword completion and VNO disable in one clock
-     - the codeword is flushed
+   * - VNO disable in the clock a codeword of the VNO finishes demapping (``dmp_end_valid`` with code DONE at ``dbd_sch``, after its last LLR word is written)
+     - the codeword joins the VNO's FIFO, because the VNO is still enabled in that clock, and leaves it with the flush like every codeword queued at the disable, counted once as 'flushed'. It reserves no ring entry
+   * - VNO disable in the clock a codeword of the VNO finishes decoding (``ldpc_done_valid`` at ``dbd_sch``)
+     - the VNO is still enabled in that clock, so the record is written with the ring entry reserved at dispatch (``RING_PROD`` advances, 'record written'). A disable written before that clock flushes the decoded codeword and returns the entry
    * - two windows in the same carrier queue slot
      - the later window is dropped as 'plan conflict'
    * - statistics read in the clock in which its counter adds an event
@@ -464,7 +466,7 @@ A row below names a write "in the clock" of an event when the event falls in tha
      - the window is dropped once, as 'carrier disabled'
    * - carrier enable in the clock a window of the carrier reaches det
      - the window is dropped as 'carrier disabled'
-   * - carrier disable in the clock det picks a buffer refill for a burst of the carrier
+   * - carrier disable in the clock det picks a buffer refill for a burst of the carrier, which is the clock before the refill request first shows at the sample buffer (Datapath, section Scheduling)
      - the refill is answered as overwritten, so the burst ends as 'carrier disabled' before its preamble is read and with END ABORT in its payload, and the next enable starts a carrier that can run bursts
 
 .. include:: parts/regs_mf.rst

@@ -298,6 +298,9 @@ The scheduler picks round robin over the carriers, starting after the carrier pi
 
 The order of symbols within a carrier is fixed by the rules above. The order across carriers depends on timing and is not part of the specification.
 A carrier's sample window is refilled one word at a time, round robin over carriers, in clocks without a buffer write. The acquisition engine reads only in clocks that neither writes nor refills use.
+The refill picked in a clock is registered as the request to the sample buffer (``fill_req`` with ``fill_car`` and ``fill_word``), and the buffer answers it with ``fill_gnt`` or ``fill_ovr`` in the first clock of the request without a buffer write.
+det picks a refill only in a clock in which no request is held or the held one is answered, so the pick clock of a refill is the clock before its request first shows: the clock before ``fill_req`` rises, or the clock in which the previous request is answered.
+The det checker carries these signals.
 
 Disable and enable
 ~~~~~~~~~~~~~~~~~~
@@ -305,6 +308,7 @@ Disable and enable
 In every clock in which ``cfg_car_en[c]`` is low, det ignores the samples of the carrier and returns its buffer state to the values after reset: ``nw`` is 0, the region offset is at ``cfg_car_rbase[c]`` and the region counts as not yet filled.
 Its marker entries are missed and ``E(c)`` is unset, as given above.
 A window refill of the carrier that is chosen or waiting in such a clock is answered as overwritten in the first clock without a buffer write, even when the carrier is enabled again by then, and the burst ends as the disable decides, so no ``OVERRUN`` is counted for it.
+A CAR_CTRL write whose access clock is the pick clock of a refill lowers ``cfg_car_en[c]`` in the first clock of the request, so that refill is answered as overwritten too.
 The first sample after the enable, with ``mf_count`` = 1, starts the new epoch.
 
 Windows still queued at the enable leave as ``CAR_DISABLED``, because their marker entries were missed.

@@ -156,6 +156,9 @@ A page therefore stays counted as used from its admission until the free engine 
 Events in one clock
 ~~~~~~~~~~~~~~~~~~~
 
+A VNO_CTRL write takes effect at the end of its first access clock, so ``cfg_vno_en`` changes at the sch port in the next clock.
+A disable written in the clock of an event therefore meets the event in the last clock in which the VNO is enabled.
+
 .. list-table::
    :header-rows: 1
 
@@ -163,10 +166,14 @@ Events in one clock
      - Outcome
    * - admission decided in the clock in which its VNO is disabled
      - refused, counted 'quota'
-   * - ``dmp_end`` DONE and VNO disable in one clock
-     - the codeword is flushed
-   * - ``ldpc_done`` and VNO disable in one clock
+   * - ``dmp_end`` DONE in a clock in which ``cfg_vno_en`` of its VNO is low
+     - the codeword is flushed and never queued
+   * - ``dmp_end`` DONE in the last clock in which ``cfg_vno_en`` of its VNO is high
+     - the codeword is queued, and the flush takes it from the FIFO in its turn, one codeword per clock from the head while the VNO stays disabled
+   * - ``ldpc_done`` in a clock in which ``cfg_vno_en`` of its VNO is low
      - the codeword is flushed and its reservation returned
+   * - ``ldpc_done`` in the last clock in which ``cfg_vno_en`` of its VNO is high
+     - the record is requested and uses the reservation made at dispatch
    * - VNO disabled after its codeword was popped for dispatch
      - the codeword is decoded and flushed at ``ldpc_done``
    * - ``dmp_end`` DONE pushed to a FIFO that is popped in the same clock

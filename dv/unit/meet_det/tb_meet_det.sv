@@ -91,6 +91,28 @@ module tb_meet_det;
     if (rst_n && det_sym_valid) symbols++;
   end
 
+  // SAMPLE SOURCE
+  // While feed_on is set, carrier 2 gets a zero sample every other clock, counted from 1, with the
+  // marker of superframe 1 on the first.
+  bit feed_on = 1'b0;
+  int feed_next = 1;
+
+  always @(posedge clk) begin
+    #1;
+    mf_valid = 1'b0;
+    mf_sf = 1'b0;
+    if (feed_on && cycle % 2 == 0) begin
+      mf_valid = 1'b1;
+      mf_car = 3'd2;
+      mf_i = '0;
+      mf_q = '0;
+      mf_count = feed_next;
+      mf_sf = (feed_next == 1);
+      mf_sfn = 2'd1;
+      feed_next++;
+    end
+  end
+
   task automatic window(input int car, input int vno, input int slot);
     btp_win_valid = 1'b1;
     btp_win_car = car[2:0];
@@ -139,6 +161,75 @@ module tb_meet_det;
         fail($sformatf("VNO 6 event %0d counted %0d times, expected %0d", code, evt_count[6][code], want));
     end
     if (bursts != 0 || symbols != 0) fail("a window that arrived before the enable produced a burst");
+  endtask
+
+  // A refill is picked in the clock before its request first shows at the sample buffer, so the
+  // bench lowers the enable in that first request clock, as a CAR_CTRL write whose access clock
+  // is the pick would. With the threshold at 0 every hypothesis is a candidate, so a window of
+  // zero samples is detected and its burst is in Collect when the carrier's refills run.
+  task automatic t_car_disable_at_refill_pick();
+    int guard = 0;
+    bit held = 1'b0;
+    logic [29:0] aimed_word;
+    cfg_det_eta = '0;
+    feed_on = 1'b1;
+    window(2, 6, 3);
+    tick();
+    btp_win_valid = 1'b0;
+
+    // first refill of carrier 2 that starts in a clock without a buffer write
+    while (1) begin
+      tick();
+      if (dut.u_det_sva.fill_req && dut.u_det_sva.fill_car == 3'd2 && !dut.u_det_sva.wr_busy &&
+          !held)
+        break;
+      held = dut.u_det_sva.fill_req && !dut.u_det_sva.fill_gnt && !dut.u_det_sva.fill_ovr;
+      if (++guard > 4000) begin
+        fail("no refill of carrier 2");
+        return;
+      end
+    end
+    if (evt_count[6][DBD_EVT_DETECT] != 1) fail("the refill is not for a detected burst");
+    if (bursts != 0) fail("the burst was past Collect at the refill");
+    cfg_car_en[2] = 1'b0;
+    feed_on = 1'b0;
+    aimed_word = dut.u_det_sva.fill_word;
+    #1;
+    if (!dut.u_det_sva.fill_ovr || dut.u_det_sva.fill_gnt)
+      fail($sformatf("refill of word %0h picked in the clock of the disable was not answered as overwritten",
+                     aimed_word));
+    tick(400);
+    for (int code = 0; code < 16; code++) begin
+      int want;
+      want = (code == DBD_EVT_WINDOW || code == DBD_EVT_DETECT || code == DBD_EVT_CAR_DISABLED) ? 1 : 0;
+      if (evt_count[6][code] != want)
+        fail($sformatf("VNO 6 event %0d counted %0d times, expected %0d", code, evt_count[6][code], want));
+    end
+    if (bursts != 0 || symbols != 0) fail("the burst was sent after the disable");
+
+    // the next epoch runs a burst up to its preamble
+    cfg_car_en[2] = 1'b1;
+    feed_next = 1;
+    feed_on = 1'b1;
+    tick(4);
+    window(2, 6, 4);
+    tick();
+    btp_win_valid = 1'b0;
+    guard = 0;
+    while (bursts == 0) begin
+      tick();
+      if (++guard > 4000) begin
+        fail("no burst after the enable");
+        return;
+      end
+    end
+    tick(100);
+    feed_on = 1'b0;
+    if (evt_count[6][DBD_EVT_DETECT] != 2) fail("the window after the enable was not detected");
+    if (bursts != 1 || symbols != 32) fail($sformatf("after the enable %0d bursts and %0d symbols, expected 1 and the 32 PRE",
+                                                     bursts, symbols));
+    if (evt_count[6][DBD_EVT_CAR_DISABLED] != 1 || evt_count[6][DBD_EVT_OVERRUN] != 0)
+      fail("the burst after the enable was dropped");
   endtask
 
   // RUN
@@ -191,6 +282,7 @@ module tb_meet_det;
     case (test_name)
       "car_disable_at_window": t_car_disable_at_window();
       "car_enable_at_window": t_car_enable_at_window();
+      "car_disable_at_refill_pick": t_car_disable_at_refill_pick();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     end_case("tb_meet_det", test_name);

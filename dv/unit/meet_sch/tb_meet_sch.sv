@@ -25,11 +25,15 @@ module tb_meet_sch;
   int evt_count[NV][16];
 
   int unresv_count[NV];
+  int resv_count[NV];
+  int dstat_count[NV];
   int records = 0;
 
   always @(posedge clk) begin
     if (rst_n && sch_evt_valid) evt_count[sch_evt_vno][sch_evt_code]++;
     if (rst_n && sch_unresv_valid) unresv_count[sch_unresv_vno]++;
+    if (rst_n && sch_resv_valid) resv_count[sch_resv_vno]++;
+    if (rst_n && sch_dstat_valid) dstat_count[sch_dstat_vno]++;
     if (rst_n && sch_rec_valid && out_rec_ready) records++;
   end
 
@@ -239,6 +243,125 @@ module tb_meet_sch;
     if (pages_of(2) != 0) fail($sformatf("VNO 2 holds %0d pages after the flush", pages_of(2)));
   endtask
 
+  // Admits one short codeword of VNO v and returns its descriptor.
+  task automatic admit(input int v, input int slot, output logic [DBD_DESC_W-1:0] desc);
+    bit grant;
+    request(v, slot);
+    answer(grant, desc);
+    if (!grant) fail($sformatf("request of VNO %0d refused", v));
+  endtask
+
+  // Raises the end of demapping with DONE in the current clock, for one clock unless the caller
+  // lowers it later.
+  task automatic demap_done(input logic [DBD_DESC_W-1:0] desc);
+    dmp_end_valid = 1'b1;
+    dmp_end_desc = desc;
+    dmp_end_code = DBD_END_DONE;
+    dmp_end_esno = '0;
+  endtask
+
+  task automatic release_record(input logic [DBD_DESC_W-1:0] desc);
+    out_rel_valid = 1'b1;
+    out_rel_desc = desc;
+    out_rel_err = 1'b0;
+    tick();
+    out_rel_valid = 1'b0;
+    tick(20);
+  endtask
+
+  // The disable is written in the clock of the last demapping end, so that codeword still joins
+  // the FIFO and leaves with the flush. In the second part three codewords are queued ahead of it
+  // and the VNO is enabled again by the next possible write, which leaves the disable in force
+  // for three clocks: the flush takes the three ahead and the last one stays to be decoded.
+  task automatic t_disable_at_demap_end();
+    logic [DBD_DESC_W-1:0] alone;
+    logic [DBD_DESC_W-1:0] ahead[3];
+    logic [DBD_DESC_W-1:0] last;
+    int icap;
+    cfg_vno_en[4] = 1'b1;
+    out_ring_avail[4] = 1'b1;
+    tick(2);
+
+    // alone in its FIFO
+    admit(4, 40, alone);
+    demap_done(alone);
+    set_enable_next(4, 1'b0);
+    dmp_end_valid = 1'b0;
+    tick(16);
+    if (evt_count[4][DBD_EVT_FLUSHED] != 1)
+      fail($sformatf("codeword demapped as its VNO was disabled counted %0d times as 'flushed'",
+                     evt_count[4][DBD_EVT_FLUSHED]));
+    if (resv_count[4] != 0 || sch_dec_valid) fail("the flushed codeword was dispatched");
+    if (pages_of(4) != 0) fail($sformatf("VNO 4 holds %0d pages after the flush", pages_of(4)));
+    if (!sch_vno_idle[4]) fail("VNO 4 not idle after the flush");
+
+    // behind three queued codewords, disabled for three clocks
+    cfg_vno_en[4] = 1'b1;
+    out_ring_avail[4] = 1'b0;
+    tick(2);
+    for (int k = 0; k < 3; k++) admit(4, 41 + k, ahead[k]);
+    admit(4, 44, last);
+    for (int k = 0; k < 3; k++) begin
+      demap_done(ahead[k]);
+      tick();
+      dmp_end_valid = 1'b0;
+    end
+    tick(2);
+    demap_done(last);
+    set_enable_next(4, 1'b0);
+    dmp_end_valid = 1'b0;
+    tick(2);
+    set_enable_next(4, 1'b1);
+    tick(20);
+    if (evt_count[4][DBD_EVT_FLUSHED] != 4)
+      fail($sformatf("%0d codewords flushed in the three disabled clocks, expected the 3 ahead",
+                     evt_count[4][DBD_EVT_FLUSHED] - 1));
+    if (pages_of(4) != 1) fail($sformatf("VNO 4 holds %0d pages, expected the last codeword's 1", pages_of(4)));
+    out_ring_avail[4] = 1'b1;
+    take_dispatch(icap);
+    if (sch_dec_desc != last)
+      fail($sformatf("dispatched descriptor %0d, expected the last demapped, %0d", sch_dec_desc, last));
+    finish_decode(last);
+    if (records != 1 || sch_rec_desc != last) fail("no record requested for the codeword kept in the FIFO");
+    release_record(last);
+    if (evt_count[4][DBD_EVT_FLUSHED] != 4) fail("the kept codeword was also flushed");
+    if (resv_count[4] != 1 || unresv_count[4] != 0) fail("ring reservations do not match one record");
+    if (pages_of(4) != 0) fail($sformatf("VNO 4 holds %0d pages after the release", pages_of(4)));
+  endtask
+
+  // The disable is written in the clock of ldpc_done, so the VNO is still enabled in that clock
+  // and the codeword is written as a record with the ring entry it reserved at dispatch.
+  task automatic t_disable_at_decode_end();
+    logic [DBD_DESC_W-1:0] desc;
+    int icap;
+    cfg_vno_en[6] = 1'b1;
+    out_ring_avail = '1;
+    tick(2);
+    queue_and_pop(6, desc);
+    take_dispatch(icap);
+    tick(4);
+    ldpc_done_valid = 1'b1;
+    ldpc_done_desc = desc;
+    ldpc_done_iters = 6'd4;
+    ldpc_done_clocks = 20'd400;
+    ldpc_done_synd_ok = 1'b1;
+    ldpc_done_crc_ok = 1'b1;
+    set_enable_next(6, 1'b0);
+    ldpc_done_valid = 1'b0;
+    tick(20);
+    if (records != 1 || sch_rec_desc != desc)
+      fail("codeword decoded as its VNO was disabled got no record request");
+    if (sch_rec_vno != 3'd6 || sch_rec_iters != 6'd4 || sch_rec_clocks != 20'd400)
+      fail("record request does not carry the decode result");
+    if (evt_count[6][DBD_EVT_FLUSHED] != 0) fail("the recorded codeword was counted as 'flushed'");
+    if (unresv_count[6] != 0) fail("the reservation of the recorded codeword was returned");
+    if (resv_count[6] != 1 || dstat_count[6] != 1) fail("expected one reservation and one decode report");
+    if (pages_of(6) != 1) fail($sformatf("VNO 6 holds %0d pages before the release, expected 1", pages_of(6)));
+    release_record(desc);
+    if (pages_of(6) != 0) fail($sformatf("VNO 6 holds %0d pages after the release", pages_of(6)));
+    if (!sch_vno_idle[6]) fail("VNO 6 not idle after the release");
+  endtask
+
   // RUN
   string test_name;
 
@@ -287,6 +410,8 @@ module tb_meet_sch;
       "quota_at_admission": t_quota_at_admission();
       "icap_at_dispatch": t_icap_at_dispatch();
       "disable_at_dispatch": t_disable_at_dispatch();
+      "disable_at_demap_end": t_disable_at_demap_end();
+      "disable_at_decode_end": t_disable_at_decode_end();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     end_case("tb_meet_sch", test_name);
