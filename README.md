@@ -172,12 +172,9 @@ The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared 
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
 - Lint: `make synth` and `make pnr` print the same read_slang warnings that `syn/elab_waivers.txt` waives for `make elab` (loop indices and a function argument without a reset value), and no check reads them there.
-- Review: hdr admits a burst whose MODCOD names a code directory entry with LAYERS = 0, where the Interface note admits only after LAYERS is set, and the decoder then reads past the codeword; found by reading, not yet tested, and software that loads its codes first never meets it.
-- Review: the round-robin searches of btp_scan, det_ctx and det_samp wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units is full size.
+- Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
 - Review: several assertions of the sch, out and ldpc checkers restate the RTL expression they check (Results, section Checkers), so they fail only when that expression is edited.
-- Spec gap: the same-clock rule for a codeword completion and a VNO disable does not say whether completion is the end of demapping or of decoding; at the end of decoding the record is written.
 - Test gap: `meet_ldpc` writes the code tables with no decode in flight, so the answer delayed by the decoder's matrix reads is not aimed at.
-- Test gap: the Interface note does not define the clock in which det picks a buffer refill, so no same-clock test aims a carrier disable at it.
 - Test weakness: `meet_ldpc` and `meet_hdr` keep their own clock, watchdog and case code instead of the shared bench includes.
 - CI time: `.ci/run` took 92 minutes on the shared machine beside three layout runs (`f5c78e8`) and 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 40 top-level scenarios of about 80 CPU seconds each.
