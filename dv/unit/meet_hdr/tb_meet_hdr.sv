@@ -33,6 +33,13 @@ module tb_meet_hdr;
     #1;
   endtask
 
+  int checks = 0;
+
+  task automatic check(input bit ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
+
   // DUT SIGNALS
   logic lre_sym_valid = 1'b0;
   logic [2:0] lre_sym_car = '0;
@@ -143,14 +150,14 @@ module tb_meet_hdr;
           hdr_q.push_back(f[1][15:0]);
         end
         "O", "N": begin
-          if (n != 9) fail({"short expected line: ", line});
+          check(n == 9, {"short expected line: ", line});
           for (int k = 0; k < 9; k++) want[line[0]=="N"][k] = f[k];
         end
         default: fail({"unknown vector line: ", line});
       endcase
     end
     $fclose(fd);
-    if (hdr_i.size() != 32) fail($sformatf("%0d header symbols, expected 32", hdr_i.size()));
+    check(hdr_i.size() == 32, $sformatf("%0d header symbols, expected 32", hdr_i.size()));
   endtask
 
   // CONFIGURATION BUS
@@ -163,13 +170,11 @@ module tb_meet_hdr;
 
   task automatic cfg_end(output bit err, output logic [31:0] rdata);
     int guard = 0;
-    while (!hdr_cfg_ready) begin
+    while (!hdr_cfg_ready && guard < 3) begin
       tick();
-      if (++guard > 3) begin
-        fail($sformatf("no answer to %0h", cfg_addr));
-        break;
-      end
+      guard++;
     end
+    check(hdr_cfg_ready, $sformatf("no answer to %0h", cfg_addr));
     err   = hdr_cfg_err;
     rdata = hdr_cfg_rdata;
     tick();
@@ -183,7 +188,7 @@ module tb_meet_hdr;
     cfg_begin(1'b1, 14'(modcod), data);
     tick();
     cfg_end(err, r);
-    if (err) fail("MODCOD write refused");
+    check(!err, "MODCOD write refused");
   endtask
 
   // BURST
@@ -241,23 +246,22 @@ module tb_meet_hdr;
         bit err;
         logic [31:0] r;
         while (cycle < write_clock) tick();
-        if (cycle != write_clock) fail($sformatf("write aimed at clock %0d, started at %0d", write_clock, cycle));
+        check(cycle == write_clock, $sformatf("write aimed at clock %0d, started at %0d", write_clock, cycle));
         cfg_begin(1'b1, 14'(modcod), entry_new);
         tick();
         cfg_end(err, r);
-        if (err) fail("MODCOD write refused");
+        check(!err, "MODCOD write refused");
       end
     join
-    while (results == results_before) begin
+    while (results == results_before && guard < 2000) begin
       tick();
-      if (++guard > 2000) begin
-        fail("no header result");
-        return;
-      end
+      guard++;
     end
+    check(results != results_before, "no header result");
+    if (results == results_before) return;
     mc_seen = result_mc;
     decided = decision_clock;
-    if (decided < 0) fail("no pend bit set by the passing header");
+    check(decided >= 0, "no pend bit set by the passing header");
   endtask
 
   // RESULTS AND ADMISSIONS
@@ -278,9 +282,10 @@ module tb_meet_hdr;
       copy_seen = c;
       result_mc = hdr_res_mc;
       results++;
-      if (c < 0) fail($sformatf("result mc %05h is neither entry", hdr_res_mc));
-      else if ({hdr_res_car, hdr_res_pass, hdr_res_bits} !== {want[c][0][2:0], want[c][1][0], want[c][2][31:0]})
-        fail($sformatf(
+      check(c >= 0, $sformatf("result mc %05h is neither entry", hdr_res_mc));
+      if (c >= 0)
+        check({hdr_res_car, hdr_res_pass, hdr_res_bits} === {want[c][0][2:0], want[c][1][0], want[c][2][31:0]},
+              $sformatf(
              "result %0h %0h %08h, expected %0h %0h %08h",
              hdr_res_car,
              hdr_res_pass,
@@ -293,13 +298,14 @@ module tb_meet_hdr;
     if (rst_n && hdr_evt_valid) fail($sformatf("drop event %0d for VNO %0d", hdr_evt_code, hdr_evt_vno));
     if (rst_n && hdr_adm_valid && sch_adm_ready) begin
       c = copy_of(hdr_adm_mc);
-      if (c < 0) fail($sformatf("admission mc %05h is neither entry", hdr_adm_mc));
-      else if (c != copy_seen) fail("admission and result carry different entries");
-      else if ({hdr_adm_car, hdr_adm_vno, hdr_adm_slot, hdr_adm_modcod, hdr_adm_dir, hdr_adm_timing, hdr_adm_sfn,
-                hdr_adm_sftime, hdr_adm_freq} !== {want[c][0][2:0], bst[1][2:0], bst[2][10:0], modcod,
-                                                   want[c][4][32:0], want[c][5][31:0], want[c][6][1:0],
-                                                   want[c][7][47:0], want[c][8][23:0]})
-        fail("admission fields differ from the model");
+      check(c >= 0, $sformatf("admission mc %05h is neither entry", hdr_adm_mc));
+      if (c >= 0) check(c == copy_seen, "admission and result carry different entries");
+      if (c >= 0 && c == copy_seen)
+        check({hdr_adm_car, hdr_adm_vno, hdr_adm_slot, hdr_adm_modcod, hdr_adm_dir, hdr_adm_timing, hdr_adm_sfn,
+               hdr_adm_sftime, hdr_adm_freq} === {want[c][0][2:0], bst[1][2:0], bst[2][10:0], modcod,
+                                                  want[c][4][32:0], want[c][5][31:0], want[c][6][1:0],
+                                                  want[c][7][47:0], want[c][8][23:0]},
+              "admission fields differ from the model");
     end
   end
 
@@ -322,7 +328,7 @@ module tb_meet_hdr;
     table_write(entry_old);
     run_burst(-1, mc, decided);
     latency = decided - last_symbol_clock;
-    if (copy_of(mc) != 0) fail("calibration burst did not use the old entry");
+    check(copy_of(mc) == 0, "calibration burst did not use the old entry");
     $display("decision %0d clocks after the last header symbol", latency);
     tick(20);
 
@@ -333,15 +339,15 @@ module tb_meet_hdr;
       tick(5);
       // the last header symbol goes 33 clocks after the burst starts
       target = cycle + 33 + latency + aim;
-      if (target <= cycle) fail("decision too early to aim a write before it");
+      check(target > cycle, "decision too early to aim a write before it");
       run_burst(target, mc, decided);
-      if (decided != target - aim)
-        fail($sformatf("aim %0d: decision in clock %0d, expected %0d", aim, decided, target - aim));
+      check(decided == target - aim,
+            $sformatf("aim %0d: decision in clock %0d, expected %0d", aim, decided, target - aim));
       copy_at[aim] = copy_of(mc);
       expected = aim >= 0 ? 0 : aim <= -2 ? 1 : copy_at[aim];
       $display("write %0d clocks from the decision: %s entry", aim, copy_at[aim] == 1 ? "new" : "old");
-      if (copy_at[aim] != expected)
-        fail($sformatf(
+      check(copy_at[aim] == expected,
+            $sformatf(
              "write %0d clocks from the decision: %s entry copied, expected the %s one",
              aim,
              copy_at[aim] == 1 ? "new" : "old",
@@ -351,7 +357,7 @@ module tb_meet_hdr;
 
       // the next decision takes the written entry
       run_burst(-1, mc, decided);
-      if (copy_of(mc) != 1) fail($sformatf("aim %0d: the following header did not take the new entry", aim));
+      check(copy_of(mc) == 1, $sformatf("aim %0d: the following header did not take the new entry", aim));
       tick(20);
     end
   endtask
@@ -380,6 +386,7 @@ module tb_meet_hdr;
       "modcod_at_decision": t_modcod_at_decision();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
+    $display("%0d checks", checks);
     tick(10);
     if (errors == 0) $display("PASS tb_meet_hdr %s, %0d clocks", test_name, cycle);
     else $display("FAIL tb_meet_hdr %s, %0d errors", test_name, errors);

@@ -36,6 +36,13 @@ module tb_meet_ldpc;
     #1;
   endtask
 
+  int checks = 0;
+
+  task automatic check(input bit ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
+
   // DUT SIGNALS
   logic [DBD_CFG_AW-1:0] cfg_addr = '0;
   logic [31:0] cfg_wdata = '0;
@@ -121,13 +128,11 @@ module tb_meet_ldpc;
     int guard = 0;
     cfg_begin(write, addr, data);
     tick();
-    while (!ldpc_cfg_ready) begin
+    while (!ldpc_cfg_ready && guard < 64) begin
       tick();
-      if (++guard > 64) begin
-        fail($sformatf("no answer to %04h", addr));
-        break;
-      end
+      guard++;
     end
+    check(ldpc_cfg_ready, $sformatf("no answer to %04h", addr));
     err   = ldpc_cfg_err;
     rdata = ldpc_cfg_rdata;
     tick();
@@ -140,19 +145,19 @@ module tb_meet_ldpc;
     bit err;
     logic [31:0] r;
     cfg_access(1'b1, addr, data, err, r);
-    if (err != exp_err) fail($sformatf("write %04h: error %0d, expected %0d", addr, err, exp_err));
+    check(err == exp_err, $sformatf("write %04h: error %0d, expected %0d", addr, err, exp_err));
   endtask
 
   task automatic cfg_rd(input int addr, output logic [31:0] data);
     bit err;
     cfg_access(1'b0, addr, 32'd0, err, data);
-    if (err) fail($sformatf("read %04h refused", addr));
+    check(!err, $sformatf("read %04h refused", addr));
   endtask
 
   task automatic use_check(input int exp, input string when);
     logic [31:0] r;
     cfg_rd(dir_word(CODE, 3), r);
-    if (r !== exp) fail($sformatf("DIR_USE %0d %s, expected %0d", r, when, exp));
+    check(r === exp, $sformatf("DIR_USE %0d %s, expected %0d", r, when, exp));
   endtask
 
   function automatic logic [11:0] dir_base();
@@ -185,7 +190,7 @@ module tb_meet_ldpc;
     cfg_wr(dir_word(CODE, 0), BASE);
     cfg_wr(dir_word(CODE, 2), EDGES);
     cfg_wr(dir_word(CODE, 1), 4 | (24 << 8) | (12 << 16));
-    if (dir_base() !== BASE) fail($sformatf("ldpc_dir base %0d after loading, expected %0d", dir_base(), BASE));
+    check(dir_base() === BASE, $sformatf("ldpc_dir base %0d after loading, expected %0d", dir_base(), BASE));
     use_check(0, "after loading");
   endtask
 
@@ -215,7 +220,7 @@ module tb_meet_ldpc;
         cfg_write = 1'b0;
       end
     end
-    if (!answered) fail($sformatf("write %04h not answered", addr));
+    check(answered, $sformatf("write %04h not answered", addr));
     tick(2);
   endtask
 
@@ -248,8 +253,8 @@ module tb_meet_ldpc;
       refused[lag] = err;
       cfg_rd(dir_word(CODE, 0), r);
       if (err) begin
-        if (r[11:0] !== previous || dir_base() !== previous)
-          fail($sformatf(
+        check(r[11:0] === previous && dir_base() === previous,
+              $sformatf(
                "lag %0d: refused DIR_BASE write changed the entry (%0d, ldpc_dir %0d, was %0d)",
                lag,
                r[11:0],
@@ -257,11 +262,11 @@ module tb_meet_ldpc;
                previous
                ));
       end else begin
-        if (r[11:0] !== value || dir_base() !== value)
-          fail($sformatf(
+        check(r[11:0] === value && dir_base() === value,
+              $sformatf(
                "lag %0d: DIR_BASE write taken, entry %0d ldpc_dir %0d, expected %0d", lag, r[11:0], dir_base(), value));
-        if (seen !== value)
-          fail($sformatf(
+        check(seen === value,
+              $sformatf(
                "lag %0d: write taken although the %s in clock %0d saw the old base %0d (write from clock %0d, answer %0d)",
                lag,
                header ? "header" : "admission",
@@ -275,10 +280,10 @@ module tb_meet_ldpc;
                header ? "header" : "admission", lag, err ? "refused" : "taken", answer - first);
       event_end(header);
     end
-    if (!refused[0]) fail("a directory write in the clock of the event was taken");
-    if (refused[SWEEP-1]) fail("a directory write long before the event was refused");
+    check(refused[0], "a directory write in the clock of the event was taken");
+    check(!refused[SWEEP-1], "a directory write long before the event was refused");
     for (int lag = 1; lag < SWEEP; lag++)
-      if (refused[lag] && !refused[lag-1]) fail($sformatf("refused at lag %0d after taken at lag %0d", lag, lag - 1));
+      check(!(refused[lag] && !refused[lag-1]), $sformatf("refused at lag %0d after taken at lag %0d", lag, lag - 1));
     cfg_wr(dir_word(CODE, 0), BASE);
   endtask
 
@@ -297,14 +302,16 @@ module tb_meet_ldpc;
       meet(header, ROW, value, lag, err, first, answer, seen);
       refused[lag] = err;
       cfg_rd(ROW, r);
-      if (err && r !== previous)
-        fail($sformatf("lag %0d: refused matrix write changed the row to %04h, was %04h", lag, r, previous));
-      if (!err && r !== value) fail($sformatf("lag %0d: matrix write taken, row %04h, expected %04h", lag, r, value));
-      if (!err && lag == 0)
-        fail($sformatf(
+      if (err)
+        check(r === previous,
+              $sformatf("lag %0d: refused matrix write changed the row to %04h, was %04h", lag, r, previous));
+      if (!err) check(r === value, $sformatf("lag %0d: matrix write taken, row %04h, expected %04h", lag, r, value));
+      check(err || lag != 0,
+            $sformatf(
              "lag %0d: matrix write taken with the %s in its first clock", lag, header ? "header" : "admission"));
-      if (err && first + lag > answer)
-        fail($sformatf(
+      if (err)
+        check(first + lag <= answer,
+              $sformatf(
              "lag %0d: matrix write refused by a %s after its answer (clock %0d, answer %0d)",
              lag,
              header ? "header" : "admission",
@@ -316,7 +323,7 @@ module tb_meet_ldpc;
       event_end(header);
     end
     for (int lag = 1; lag < SWEEP; lag++)
-      if (refused[lag] && !refused[lag-1]) fail($sformatf("refused at lag %0d after taken at lag %0d", lag, lag - 1));
+      check(!(refused[lag] && !refused[lag-1]), $sformatf("refused at lag %0d after taken at lag %0d", lag, lag - 1));
   endtask
 
   // CASES
@@ -382,6 +389,7 @@ module tb_meet_ldpc;
       "admit_at_release": t_admit_at_release();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
+    $display("%0d checks", checks);
     tick(10);
     if (errors == 0) $display("PASS tb_meet_ldpc %s, %0d clocks", test_name, cycle);
     else $display("FAIL tb_meet_ldpc %s, %0d errors", test_name, errors);
