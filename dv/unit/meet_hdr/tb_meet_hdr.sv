@@ -7,31 +7,10 @@ module tb_meet_hdr;
   localparam int WATCHDOG = 40_000;
   localparam int FIRST_AIM = -4;  // write clocks tried, relative to the decision
   localparam int LAST_AIM = 2;
+  localparam int CFG_TIMEOUT = 4;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #5 clk = ~clk;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog expired at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task automatic fail(input string msg);
-    errors++;
-    $display("FAIL [%0d] %s", cycle, msg);
-  endtask
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(posedge clk);
-    #1;
-  endtask
+  `include "dbd_bench_clock.svh"
+  `include "dbd_meet_case.svh"
 
   int checks = 0;
 
@@ -87,12 +66,18 @@ module tb_meet_hdr;
   logic [13:0] cfg_addr = '0;
   logic [31:0] cfg_wdata = '0;
   logic cfg_write = 1'b0;
-  logic cfg_hdr_valid = 1'b0;
-  logic hdr_cfg_ready;
-  logic [31:0] hdr_cfg_rdata;
-  logic hdr_cfg_err;
+  logic cfg_valid = 1'b0;
+  logic cfg_ready;
+  logic [31:0] cfg_rdata;
+  logic cfg_err;
 
-  dbd_hdr dut (.*);
+  dbd_hdr dut (
+      .*,
+      .cfg_hdr_valid(cfg_valid),
+      .hdr_cfg_ready(cfg_ready),
+      .hdr_cfg_rdata(cfg_rdata),
+      .hdr_cfg_err  (cfg_err)
+  );
 
   // VECTORS
   logic [63:0] bst[9];
@@ -161,34 +146,11 @@ module tb_meet_hdr;
   endtask
 
   // CONFIGURATION BUS
-  task automatic cfg_begin(input bit write, input logic [13:0] addr, input logic [31:0] data);
-    cfg_hdr_valid = 1'b1;
-    cfg_write = write;
-    cfg_addr = addr;
-    cfg_wdata = data;
-  endtask
-
-  task automatic cfg_end(output bit err, output logic [31:0] rdata);
-    int guard = 0;
-    while (!hdr_cfg_ready && guard < 3) begin
-      tick();
-      guard++;
-    end
-    check(hdr_cfg_ready, $sformatf("no answer to %0h", cfg_addr));
-    err   = hdr_cfg_err;
-    rdata = hdr_cfg_rdata;
-    tick();
-    cfg_hdr_valid = 1'b0;
-    cfg_write = 1'b0;
-  endtask
+  `include "dbd_cfg_access.svh"
 
   task automatic table_write(input logic [31:0] data);
-    bit err;
-    logic [31:0] r;
-    cfg_begin(1'b1, 14'(modcod), data);
-    tick();
-    cfg_end(err, r);
-    check(!err, "MODCOD write refused");
+    cfg_access(1'b1, modcod, data, 0, 0);
+    checks += 2;
   endtask
 
   // BURST
@@ -243,14 +205,9 @@ module tb_meet_hdr;
     fork
       send_burst();
       if (write_clock >= 0) begin
-        bit err;
-        logic [31:0] r;
         while (cycle < write_clock) tick();
         check(cycle == write_clock, $sformatf("write aimed at clock %0d, started at %0d", write_clock, cycle));
-        cfg_begin(1'b1, 14'(modcod), entry_new);
-        tick();
-        cfg_end(err, r);
-        check(!err, "MODCOD write refused");
+        table_write(entry_new);
       end
     join
     while (results == results_before && guard < 2000) begin
@@ -364,33 +321,18 @@ module tb_meet_hdr;
 
   // RUN
   string test_name;
-  string vectors;
 
   initial begin
     load_vectors();
-    test_name = "";
-    if ($value$plusargs("vectors=%s", vectors)) begin
-      for (int i = vectors.len() - 1; i >= 0; i--) begin
-        if (vectors[i] == "/") begin
-          test_name = vectors.substr(i + 1, vectors.len() - 1);
-          break;
-        end
-      end
-    end
-
-    rst_n = 0;
-    tick(3);
-    rst_n = 1;
-    tick(4);
+    test_name = case_name();
+    reset_dut();
     case (test_name)
       "modcod_at_decision": t_modcod_at_decision();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
+    check(checks > 0, "no check ran");
     $display("%0d checks", checks);
-    tick(10);
-    if (errors == 0) $display("PASS tb_meet_hdr %s, %0d clocks", test_name, cycle);
-    else $display("FAIL tb_meet_hdr %s, %0d errors", test_name, errors);
-    $finish;
+    end_case("tb_meet_hdr", test_name);
   end
 
 endmodule

@@ -10,31 +10,10 @@ module tb_meet_ldpc;
   localparam int EDGES = 20;
   localparam int ROW = BASE + 5;
   localparam int SWEEP = 6;  // event clocks from the first valid clock of the write
+  localparam int CFG_TIMEOUT = 65;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
-
-  always #5 clk = ~clk;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog expired at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task automatic fail(input string msg);
-    errors++;
-    $display("FAIL [%0d] %s", cycle, msg);
-  endtask
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(posedge clk);
-    #1;
-  endtask
+  `include "dbd_bench_clock.svh"
+  `include "dbd_meet_case.svh"
 
   int checks = 0;
 
@@ -47,10 +26,10 @@ module tb_meet_ldpc;
   logic [DBD_CFG_AW-1:0] cfg_addr = '0;
   logic [31:0] cfg_wdata = '0;
   logic cfg_write = 1'b0;
-  logic cfg_ldpc_valid = 1'b0;
-  logic ldpc_cfg_ready;
-  logic [31:0] ldpc_cfg_rdata;
-  logic ldpc_cfg_err;
+  logic cfg_valid = 1'b0;
+  logic cfg_ready;
+  logic [31:0] cfg_rdata;
+  logic cfg_err;
   logic [DBD_NCODE*DBD_DIR_W-1:0] ldpc_dir;
   logic hdr_adm_valid = 1'b0;
   logic sch_adm_ready = 1'b0;
@@ -78,10 +57,10 @@ module tb_meet_ldpc;
       .cfg_addr          (cfg_addr),
       .cfg_wdata         (cfg_wdata),
       .cfg_write         (cfg_write),
-      .cfg_ldpc_valid    (cfg_ldpc_valid),
-      .ldpc_cfg_ready    (ldpc_cfg_ready),
-      .ldpc_cfg_rdata    (ldpc_cfg_rdata),
-      .ldpc_cfg_err      (ldpc_cfg_err),
+      .cfg_ldpc_valid    (cfg_valid),
+      .ldpc_cfg_ready    (cfg_ready),
+      .ldpc_cfg_rdata    (cfg_rdata),
+      .ldpc_cfg_err      (cfg_err),
       .ldpc_dir          (ldpc_dir),
       .hdr_adm_valid     (hdr_adm_valid),
       .sch_adm_ready     (sch_adm_ready),
@@ -112,52 +91,29 @@ module tb_meet_ldpc;
   );
 
   // CONFIGURATION BUS
+  `include "dbd_cfg_access.svh"
+
   function automatic int dir_word(input int e, input int w);
     return 32'h1000 + 4 * e + w;
   endfunction
 
-  task automatic cfg_begin(input bit write, input int addr, input logic [31:0] data);
-    cfg_ldpc_valid = 1'b1;
-    cfg_write = write;
-    cfg_addr = addr[DBD_CFG_AW-1:0];
-    cfg_wdata = data;
-  endtask
-
-  task automatic cfg_access(input bit write, input int addr, input logic [31:0] data, output bit err,
-                            output logic [31:0] rdata);
-    int guard = 0;
-    cfg_begin(write, addr, data);
-    tick();
-    while (!ldpc_cfg_ready && guard < 64) begin
-      tick();
-      guard++;
-    end
-    check(ldpc_cfg_ready, $sformatf("no answer to %04h", addr));
-    err   = ldpc_cfg_err;
-    rdata = ldpc_cfg_rdata;
-    tick();
-    cfg_ldpc_valid = 1'b0;
-    cfg_write = 1'b0;
-    tick();
-  endtask
-
+  // Each access is followed by one idle clock, so every one starts with a rising valid.
   task automatic cfg_wr(input int addr, input logic [31:0] data, input bit exp_err = 0);
-    bit err;
-    logic [31:0] r;
-    cfg_access(1'b1, addr, data, err, r);
-    check(err == exp_err, $sformatf("write %04h: error %0d, expected %0d", addr, err, exp_err));
+    cfg_access(1'b1, addr, data, 0, exp_err);
+    checks += 2;
+    tick();
   endtask
 
-  task automatic cfg_rd(input int addr, output logic [31:0] data);
-    bit err;
-    cfg_access(1'b0, addr, 32'd0, err, data);
-    check(!err, $sformatf("read %04h refused", addr));
+  task automatic cfg_check(input int addr, input logic [31:0] exp);
+    cfg_access(1'b0, addr, 0, exp, 0);
+    checks += 3;
+    tick();
   endtask
 
   task automatic use_check(input int exp, input string when);
-    logic [31:0] r;
-    cfg_rd(dir_word(CODE, 3), r);
-    check(r === exp, $sformatf("DIR_USE %0d %s, expected %0d", r, when, exp));
+    int errors_before = errors;
+    cfg_check(dir_word(CODE, 3), exp);
+    if (errors != errors_before) $display("DIR_USE read %s", when);
   endtask
 
   function automatic logic [11:0] dir_base();
@@ -185,8 +141,11 @@ module tb_meet_ldpc;
     sch_code_rel_valid = 1'b0;
   endtask
 
+  logic [31:0] row_now;  // contents of ROW
+
   task automatic load_code();
     for (int a = BASE; a < BASE + EDGES; a++) cfg_wr(a, 32'h8000 | (a & 12'hFFF));
+    row_now = 32'h8000 | ROW;
     cfg_wr(dir_word(CODE, 0), BASE);
     cfg_wr(dir_word(CODE, 2), EDGES);
     cfg_wr(dir_word(CODE, 1), 4 | (24 << 8) | (12 << 16));
@@ -199,8 +158,11 @@ module tb_meet_ldpc;
   task automatic meet(input bit header, input int addr, input logic [31:0] data, input int lag, output bit err,
                       output int first, output int answer, output logic [11:0] base_seen);
     bit answered = 1'b0;
-    cfg_begin(1'b1, addr, data);
-    first  = cycle;
+    cfg_addr = addr[DBD_CFG_AW-1:0];
+    cfg_wdata = data;
+    cfg_write = 1'b1;
+    cfg_valid = 1'b1;
+    first = cycle;
     answer = -1;
     for (int j = 0; j <= SWEEP + 2; j++) begin
       if (j == lag) begin
@@ -208,15 +170,15 @@ module tb_meet_ldpc;
         if (header) hdr_code_pend[CODE] = 1'b1;
         else admit_begin();
       end
-      if (!answered && cfg_ldpc_valid && ldpc_cfg_ready) begin
+      if (!answered && cfg_valid && cfg_ready) begin
         answered = 1'b1;
         answer = cycle;
-        err = ldpc_cfg_err;
+        err = cfg_err;
       end
       tick();
       if (j == lag && !header) admit_end();
       if (answered && cycle == answer + 1) begin
-        cfg_ldpc_valid = 1'b0;
+        cfg_valid = 1'b0;
         cfg_write = 1'b0;
       end
     end
@@ -248,23 +210,15 @@ module tb_meet_ldpc;
       logic [11:0] seen;
       logic [11:0] previous = dir_base();
       logic [11:0] value = 12'(BASE + 8 * (lag + 1) + (header ? 64 : 0));
-      logic [31:0] r;
+      logic [11:0] expected;
       meet(header, dir_word(CODE, 0), value, lag, err, first, answer, seen);
       refused[lag] = err;
-      cfg_rd(dir_word(CODE, 0), r);
-      if (err) begin
-        check(r[11:0] === previous && dir_base() === previous,
-              $sformatf(
-               "lag %0d: refused DIR_BASE write changed the entry (%0d, ldpc_dir %0d, was %0d)",
-               lag,
-               r[11:0],
-               dir_base(),
-               previous
-               ));
-      end else begin
-        check(r[11:0] === value && dir_base() === value,
-              $sformatf(
-               "lag %0d: DIR_BASE write taken, entry %0d ldpc_dir %0d, expected %0d", lag, r[11:0], dir_base(), value));
+      expected = err ? previous : value;
+      cfg_check(dir_word(CODE, 0), expected);
+      check(dir_base() === expected,
+            $sformatf("lag %0d: DIR_BASE write %s, ldpc_dir base %0d, expected %0d", lag, err ? "refused" : "taken",
+                      dir_base(), expected));
+      if (!err)
         check(seen === value,
               $sformatf(
                "lag %0d: write taken although the %s in clock %0d saw the old base %0d (write from clock %0d, answer %0d)",
@@ -275,7 +229,6 @@ module tb_meet_ldpc;
                first,
                answer
                ));
-      end
       $display("directory, %s %0d clocks after the write: %s, answer after %0d clocks",
                header ? "header" : "admission", lag, err ? "refused" : "taken", answer - first);
       event_end(header);
@@ -295,29 +248,23 @@ module tb_meet_ldpc;
       int first;
       int answer;
       logic [11:0] seen;
-      logic [31:0] previous;
       logic [31:0] value = 32'h4000 | (lag << 8) | (header ? 8'h80 : 8'h00);
-      logic [31:0] r;
-      cfg_rd(ROW, previous);
+      cfg_check(ROW, row_now);
       meet(header, ROW, value, lag, err, first, answer, seen);
       refused[lag] = err;
-      cfg_rd(ROW, r);
-      if (err)
-        check(r === previous,
-              $sformatf("lag %0d: refused matrix write changed the row to %04h, was %04h", lag, r, previous));
-      if (!err) check(r === value, $sformatf("lag %0d: matrix write taken, row %04h, expected %04h", lag, r, value));
+      if (!err) row_now = value;
+      cfg_check(ROW, row_now);
       check(err || lag != 0,
-            $sformatf(
-             "lag %0d: matrix write taken with the %s in its first clock", lag, header ? "header" : "admission"));
+            $sformatf("lag %0d: matrix write taken with the %s in its first clock", lag, header ? "header" : "admission"));
       if (err)
         check(first + lag <= answer,
               $sformatf(
-             "lag %0d: matrix write refused by a %s after its answer (clock %0d, answer %0d)",
-             lag,
-             header ? "header" : "admission",
-             first + lag,
-             answer
-             ));
+               "lag %0d: matrix write refused by a %s after its answer (clock %0d, answer %0d)",
+               lag,
+               header ? "header" : "admission",
+               first + lag,
+               answer
+               ));
       $display("matrix, %s %0d clocks after the write: %s, answer after %0d clocks", header ? "header" : "admission",
                lag, err ? "refused" : "taken", answer - first);
       event_end(header);
@@ -365,35 +312,19 @@ module tb_meet_ldpc;
 
   // RUN
   string test_name;
-  string vectors;
 
   initial begin
-    // the case is named by the seed, the last part of the run folder
-    test_name = "";
-    if ($value$plusargs("vectors=%s", vectors)) begin
-      for (int i = vectors.len() - 1; i >= 0; i--) begin
-        if (vectors[i] == "/") begin
-          test_name = vectors.substr(i + 1, vectors.len() - 1);
-          break;
-        end
-      end
-    end
-
-    rst_n = 0;
-    tick(3);
-    rst_n = 1;
-    tick(4);
+    test_name = case_name();
+    reset_dut();
     case (test_name)
       "write_at_admission": t_write_at_admission();
       "write_at_header": t_write_at_header();
       "admit_at_release": t_admit_at_release();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
+    check(checks > 0, "no check ran");
     $display("%0d checks", checks);
-    tick(10);
-    if (errors == 0) $display("PASS tb_meet_ldpc %s, %0d clocks", test_name, cycle);
-    else $display("FAIL tb_meet_ldpc %s, %0d errors", test_name, errors);
-    $finish;
+    end_case("tb_meet_ldpc", test_name);
   end
 
 endmodule
