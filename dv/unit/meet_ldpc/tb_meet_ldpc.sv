@@ -61,42 +61,11 @@ module tb_meet_ldpc;
   logic ldpc_done_crc_ok;
 
   dbd_ldpc dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_addr          (cfg_addr),
-      .cfg_wdata         (cfg_wdata),
-      .cfg_write         (cfg_write),
-      .cfg_ldpc_valid    (cfg_valid),
-      .ldpc_cfg_ready    (cfg_ready),
-      .ldpc_cfg_rdata    (cfg_rdata),
-      .ldpc_cfg_err      (cfg_err),
-      .ldpc_dir          (ldpc_dir),
-      .hdr_adm_valid     (hdr_adm_valid),
-      .sch_adm_ready     (sch_adm_ready),
-      .hdr_adm_mc        (hdr_adm_mc),
-      .hdr_code_pend     (hdr_code_pend),
-      .sch_code_rel_valid(sch_code_rel_valid),
-      .sch_code_rel_id   (sch_code_rel_id),
-      .sch_dec_valid     (sch_dec_valid),
-      .ldpc_dec_ready    (ldpc_dec_ready),
-      .sch_dec_desc      (sch_dec_desc),
-      .sch_dec_dir       (sch_dec_dir),
-      .sch_dec_icap      (sch_dec_icap),
-      .ldpc_rd_req       (ldpc_rd_req),
-      .sch_ldpc_rgnt     (sch_ldpc_rgnt),
-      .ldpc_rd_word      (ldpc_rd_word),
-      .sch_ldpc_rvalid   (sch_ldpc_rvalid),
-      .sch_ldpc_rdata    (sch_ldpc_rdata),
-      .ldpc_wr_req       (ldpc_wr_req),
-      .sch_ldpc_wgnt     (sch_ldpc_wgnt),
-      .ldpc_wr_word      (ldpc_wr_word),
-      .ldpc_wr_data      (ldpc_wr_data),
-      .ldpc_done_valid   (ldpc_done_valid),
-      .ldpc_done_desc    (ldpc_done_desc),
-      .ldpc_done_iters   (ldpc_done_iters),
-      .ldpc_done_clocks  (ldpc_done_clocks),
-      .ldpc_done_synd_ok (ldpc_done_synd_ok),
-      .ldpc_done_crc_ok  (ldpc_done_crc_ok)
+      .*,
+      .cfg_ldpc_valid(cfg_valid),
+      .ldpc_cfg_ready(cfg_ready),
+      .ldpc_cfg_rdata(cfg_rdata),
+      .ldpc_cfg_err  (cfg_err)
   );
 
   // CONFIGURATION BUS
