@@ -7,30 +7,16 @@ module tb_meet_hdr;
   localparam int WATCHDOG = 40_000;
   localparam int FIRST_AIM = -4;  // write clocks tried, relative to the decision
   localparam int LAST_AIM = 2;
+  localparam int CFG_TIMEOUT = 4;
 
-  // CLOCK, RESET, WATCHDOG
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
+  `include "dbd_bench_clock.svh"
+  `include "dbd_meet_case.svh"
 
-  always #5 clk = ~clk;
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL watchdog expired at cycle %0d", cycle);
-      $finish;
-    end
-  end
+  int checks = 0;
 
-  task automatic fail(input string msg);
-    errors++;
-    $display("FAIL [%0d] %s", cycle, msg);
-  endtask
-
-  task automatic tick(input int n = 1);
-    repeat (n) @(posedge clk);
-    #1;
+  task automatic check(input bit ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
   endtask
 
   // DUT SIGNALS
@@ -80,12 +66,18 @@ module tb_meet_hdr;
   logic [13:0] cfg_addr = '0;
   logic [31:0] cfg_wdata = '0;
   logic cfg_write = 1'b0;
-  logic cfg_hdr_valid = 1'b0;
-  logic hdr_cfg_ready;
-  logic [31:0] hdr_cfg_rdata;
-  logic hdr_cfg_err;
+  logic cfg_valid = 1'b0;
+  logic cfg_ready;
+  logic [31:0] cfg_rdata;
+  logic cfg_err;
 
-  dbd_hdr dut (.*);
+  dbd_hdr dut (
+      .*,
+      .cfg_hdr_valid(cfg_valid),
+      .hdr_cfg_ready(cfg_ready),
+      .hdr_cfg_rdata(cfg_rdata),
+      .hdr_cfg_err  (cfg_err)
+  );
 
   // VECTORS
   logic [63:0] bst[9];
@@ -143,47 +135,22 @@ module tb_meet_hdr;
           hdr_q.push_back(f[1][15:0]);
         end
         "O", "N": begin
-          if (n != 9) fail({"short expected line: ", line});
+          check(n == 9, {"short expected line: ", line});
           for (int k = 0; k < 9; k++) want[line[0]=="N"][k] = f[k];
         end
         default: fail({"unknown vector line: ", line});
       endcase
     end
     $fclose(fd);
-    if (hdr_i.size() != 32) fail($sformatf("%0d header symbols, expected 32", hdr_i.size()));
+    check(hdr_i.size() == 32, $sformatf("%0d header symbols, expected 32", hdr_i.size()));
   endtask
 
   // CONFIGURATION BUS
-  task automatic cfg_begin(input bit write, input logic [13:0] addr, input logic [31:0] data);
-    cfg_hdr_valid = 1'b1;
-    cfg_write = write;
-    cfg_addr = addr;
-    cfg_wdata = data;
-  endtask
-
-  task automatic cfg_end(output bit err, output logic [31:0] rdata);
-    int guard = 0;
-    while (!hdr_cfg_ready) begin
-      tick();
-      if (++guard > 3) begin
-        fail($sformatf("no answer to %0h", cfg_addr));
-        break;
-      end
-    end
-    err   = hdr_cfg_err;
-    rdata = hdr_cfg_rdata;
-    tick();
-    cfg_hdr_valid = 1'b0;
-    cfg_write = 1'b0;
-  endtask
+  `include "dbd_cfg_access.svh"
 
   task automatic table_write(input logic [31:0] data);
-    bit err;
-    logic [31:0] r;
-    cfg_begin(1'b1, 14'(modcod), data);
-    tick();
-    cfg_end(err, r);
-    if (err) fail("MODCOD write refused");
+    cfg_access(1'b1, modcod, data, 0, 0);
+    checks += 2;
   endtask
 
   // BURST
@@ -238,26 +205,20 @@ module tb_meet_hdr;
     fork
       send_burst();
       if (write_clock >= 0) begin
-        bit err;
-        logic [31:0] r;
         while (cycle < write_clock) tick();
-        if (cycle != write_clock) fail($sformatf("write aimed at clock %0d, started at %0d", write_clock, cycle));
-        cfg_begin(1'b1, 14'(modcod), entry_new);
-        tick();
-        cfg_end(err, r);
-        if (err) fail("MODCOD write refused");
+        check(cycle == write_clock, $sformatf("write aimed at clock %0d, started at %0d", write_clock, cycle));
+        table_write(entry_new);
       end
     join
-    while (results == results_before) begin
+    while (results == results_before && guard < 2000) begin
       tick();
-      if (++guard > 2000) begin
-        fail("no header result");
-        return;
-      end
+      guard++;
     end
+    check(results != results_before, "no header result");
+    if (results == results_before) return;
     mc_seen = result_mc;
     decided = decision_clock;
-    if (decided < 0) fail("no pend bit set by the passing header");
+    check(decided >= 0, "no pend bit set by the passing header");
   endtask
 
   // RESULTS AND ADMISSIONS
@@ -278,9 +239,10 @@ module tb_meet_hdr;
       copy_seen = c;
       result_mc = hdr_res_mc;
       results++;
-      if (c < 0) fail($sformatf("result mc %05h is neither entry", hdr_res_mc));
-      else if ({hdr_res_car, hdr_res_pass, hdr_res_bits} !== {want[c][0][2:0], want[c][1][0], want[c][2][31:0]})
-        fail($sformatf(
+      check(c >= 0, $sformatf("result mc %05h is neither entry", hdr_res_mc));
+      if (c >= 0)
+        check({hdr_res_car, hdr_res_pass, hdr_res_bits} === {want[c][0][2:0], want[c][1][0], want[c][2][31:0]},
+              $sformatf(
              "result %0h %0h %08h, expected %0h %0h %08h",
              hdr_res_car,
              hdr_res_pass,
@@ -293,13 +255,14 @@ module tb_meet_hdr;
     if (rst_n && hdr_evt_valid) fail($sformatf("drop event %0d for VNO %0d", hdr_evt_code, hdr_evt_vno));
     if (rst_n && hdr_adm_valid && sch_adm_ready) begin
       c = copy_of(hdr_adm_mc);
-      if (c < 0) fail($sformatf("admission mc %05h is neither entry", hdr_adm_mc));
-      else if (c != copy_seen) fail("admission and result carry different entries");
-      else if ({hdr_adm_car, hdr_adm_vno, hdr_adm_slot, hdr_adm_modcod, hdr_adm_dir, hdr_adm_timing, hdr_adm_sfn,
-                hdr_adm_sftime, hdr_adm_freq} !== {want[c][0][2:0], bst[1][2:0], bst[2][10:0], modcod,
-                                                   want[c][4][32:0], want[c][5][31:0], want[c][6][1:0],
-                                                   want[c][7][47:0], want[c][8][23:0]})
-        fail("admission fields differ from the model");
+      check(c >= 0, $sformatf("admission mc %05h is neither entry", hdr_adm_mc));
+      if (c >= 0) check(c == copy_seen, "admission and result carry different entries");
+      if (c >= 0 && c == copy_seen)
+        check({hdr_adm_car, hdr_adm_vno, hdr_adm_slot, hdr_adm_modcod, hdr_adm_dir, hdr_adm_timing, hdr_adm_sfn,
+               hdr_adm_sftime, hdr_adm_freq} === {want[c][0][2:0], bst[1][2:0], bst[2][10:0], modcod,
+                                                  want[c][4][32:0], want[c][5][31:0], want[c][6][1:0],
+                                                  want[c][7][47:0], want[c][8][23:0]},
+              "admission fields differ from the model");
     end
   end
 
@@ -322,7 +285,7 @@ module tb_meet_hdr;
     table_write(entry_old);
     run_burst(-1, mc, decided);
     latency = decided - last_symbol_clock;
-    if (copy_of(mc) != 0) fail("calibration burst did not use the old entry");
+    check(copy_of(mc) == 0, "calibration burst did not use the old entry");
     $display("decision %0d clocks after the last header symbol", latency);
     tick(20);
 
@@ -333,15 +296,15 @@ module tb_meet_hdr;
       tick(5);
       // the last header symbol goes 33 clocks after the burst starts
       target = cycle + 33 + latency + aim;
-      if (target <= cycle) fail("decision too early to aim a write before it");
+      check(target > cycle, "decision too early to aim a write before it");
       run_burst(target, mc, decided);
-      if (decided != target - aim)
-        fail($sformatf("aim %0d: decision in clock %0d, expected %0d", aim, decided, target - aim));
+      check(decided == target - aim,
+            $sformatf("aim %0d: decision in clock %0d, expected %0d", aim, decided, target - aim));
       copy_at[aim] = copy_of(mc);
       expected = aim >= 0 ? 0 : aim <= -2 ? 1 : copy_at[aim];
       $display("write %0d clocks from the decision: %s entry", aim, copy_at[aim] == 1 ? "new" : "old");
-      if (copy_at[aim] != expected)
-        fail($sformatf(
+      check(copy_at[aim] == expected,
+            $sformatf(
              "write %0d clocks from the decision: %s entry copied, expected the %s one",
              aim,
              copy_at[aim] == 1 ? "new" : "old",
@@ -351,39 +314,25 @@ module tb_meet_hdr;
 
       // the next decision takes the written entry
       run_burst(-1, mc, decided);
-      if (copy_of(mc) != 1) fail($sformatf("aim %0d: the following header did not take the new entry", aim));
+      check(copy_of(mc) == 1, $sformatf("aim %0d: the following header did not take the new entry", aim));
       tick(20);
     end
   endtask
 
   // RUN
   string test_name;
-  string vectors;
 
   initial begin
     load_vectors();
-    test_name = "";
-    if ($value$plusargs("vectors=%s", vectors)) begin
-      for (int i = vectors.len() - 1; i >= 0; i--) begin
-        if (vectors[i] == "/") begin
-          test_name = vectors.substr(i + 1, vectors.len() - 1);
-          break;
-        end
-      end
-    end
-
-    rst_n = 0;
-    tick(3);
-    rst_n = 1;
-    tick(4);
+    test_name = case_name();
+    reset_dut();
     case (test_name)
       "modcod_at_decision": t_modcod_at_decision();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
-    tick(10);
-    if (errors == 0) $display("PASS tb_meet_hdr %s, %0d clocks", test_name, cycle);
-    else $display("FAIL tb_meet_hdr %s, %0d errors", test_name, errors);
-    $finish;
+    check(checks > 0, "no check ran");
+    $display("%0d checks", checks);
+    end_case("tb_meet_hdr", test_name);
   end
 
 endmodule
