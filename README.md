@@ -175,6 +175,4 @@ The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared 
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
 - Review: several assertions of the sch, out and ldpc checkers restate the RTL expression they check (Results, section Checkers), so they fail only when that expression is edited.
-- Test gap: `meet_ldpc` writes the code tables with no decode in flight, so the answer delayed by the decoder's matrix reads is not aimed at.
-- Test weakness: `meet_ldpc` and `meet_hdr` keep their own clock, watchdog and case code instead of the shared bench includes.
 - CI time: `.ci/run` took 92 minutes on the shared machine beside three layout runs (`f5c78e8`) and 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 40 top-level scenarios of about 80 CPU seconds each.
