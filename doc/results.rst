@@ -434,11 +434,64 @@ Checkers
 
 A read of the RTL against the checkers found assertions that restate the expression they check, so they can fail only when that expression itself is edited (a mutant can still trip them):
 
-* ``dbd_sch_sva``: ``a_dmp_priority``, ``a_dmp_req_stable`` (its antecedent never holds), ``a_grant_needs_req``, ``a_one_grant``, ``a_pop_nonempty``, ``a_pop_enabled``, ``a_push_enabled``, ``a_pops_apart`` and ``a_pop_positive``.
+* ``dbd_sch_sva``: ``a_dmp_priority``, ``a_dmp_req_stable`` (its antecedent never holds), ``a_grant_needs_req``, ``a_one_grant``, ``a_pop_nonempty``, ``a_pop_enabled``, ``a_push_enabled``, ``a_pops_apart`` and ``a_pop_positive``, since replaced (below).
 * ``dbd_out_sva``: ``a_len``, ``a_rec_ready``, and ``a_restart_clears`` with ``a_clear_asked``, which model the pending restart the way the RTL does.
 * ``dbd_ldpc_sva``: ``a_no_read_of_pending``, ``a_fetch_pop`` and ``a_check_port``.
 
-They should be replaced by checks against counts or scoreboards built from the ports, as ``a_wlast_beat`` already is, and that has not been done.
+They should be replaced by checks against counts or scoreboards built from the ports, as ``a_wlast_beat`` already is, and that has been done for ``dbd_sch_sva`` only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - New assertion
+     - Replaces
+     - Check
+   * - ``a_port_priority``
+     - ``a_dmp_priority``, ``a_one_grant``, ``a_grant_needs_req``
+     - The four buffer grants equal the highest-priority request alone, computed from the request ports in the priority order of the LLR buffer port.
+   * - ``a_queue_count``
+     - ``a_pop_nonempty``, ``a_push_enabled``, ``a_pops_apart``
+     - Per VNO, the codewords that ended demapping with DONE while their VNO was enabled, less dispatches (``sch_resv_valid``) and FIFO flushes. A dispatch or flush needs a count above 0, and a dispatch and a flush of one VNO in one clock need 2.
+   * - ``a_dispatch_eligible``
+     - ``a_pop_enabled``
+     - The dispatched VNO was enabled and had ``out_ring_avail`` in the clock before ``sch_resv_valid``.
+   * - ``a_flush_disabled``
+     - (new)
+     - A FIFO flush takes a codeword of a VNO that was disabled in the flush clock.
+   * - ``a_dispatch_credit``
+     - ``a_pop_positive``
+     - In the ``sch_resv_valid`` clock the deficit of the dispatched VNO is above 0 and at most the largest quantum the VNO has had since reset.
+
+``a_dmp_req_stable`` is removed without a successor. dmp has the highest priority, so its request is granted in its own clock, which ``a_port_priority`` checks, and a dmp request never waits.
+The checker takes the VNO of each descriptor from the admission request and its answer.
+Two inputs are not ports, because nothing at the ports shows them: the FIFO flush (``queue_flush_valid``, ``queue_flush_desc``) and the deficit at the round pointer, which is that of the dispatched VNO from the dispatch to its ``ldpc_done_valid``.
+The FIFO checker ``dbd_sch_fifo_sva`` is gone, because all four of its assertions were replaced.
+
+Each new assertion failed on a copy of the RTL with a one-line fault, in ``sch calm_sea``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - First failing assertion of dbd_sch_sva
+   * - ``grant_out`` without ``!ldpc_rd_req``
+     - ``a_port_priority``
+   * - ``round_eligible`` without ``fifo_nonempty``
+     - ``a_queue_count``
+   * - ``push_valid`` without ``cfg_vno_en``
+     - ``a_queue_count``
+   * - ``round_eligible`` without ``out_ring_avail``
+     - ``a_dispatch_eligible``
+   * - flush pick without ``!cfg_vno_en``
+     - ``a_flush_disabled``, ``a_queue_count``
+   * - ``visit_positive`` without the sign test
+     - ``a_dispatch_credit``
+   * - quantum added at every examination, not only at the start of a visit
+     - ``a_dispatch_credit``
+
+``round_eligible`` without ``cfg_vno_en`` passed every sch and meet_sch test, because a disabled VNO's FIFO is flushed one codeword per clock before the scan comes to it, so no unit test dispatches from a disabled VNO.
 The same read found the fault of DR-58 (Design review), which no checker covered.
 
 Formal limits

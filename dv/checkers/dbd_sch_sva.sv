@@ -9,6 +9,16 @@ module dbd_sch_sva #(
     input logic [2:0] hdr_adm_vno,
     input logic [16:0] hdr_adm_mc,
     input logic sch_adm_valid,
+    input logic [DW-1:0] sch_adm_desc,
+    input logic [NV-1:0] cfg_vno_en,
+    input logic [NV-1:0] out_ring_avail,
+    input logic dmp_end_valid,
+    input logic [DW-1:0] dmp_end_desc,
+    input logic [1:0] dmp_end_code,
+    input logic sch_resv_valid,
+    input logic [2:0] sch_resv_vno,
+    input logic queue_flush_valid,
+    input logic [DW-1:0] queue_flush_desc,
     input logic dmp_wr_req,
     input logic sch_dmp_gnt,
     input logic [DW-1:0] dmp_wr_desc,
@@ -47,15 +57,15 @@ module dbd_sch_sva #(
     hdr_adm_valid && sch_adm_ready |-> ##[1:16] sch_adm_valid);
 
   // BUFFER PORT
-  a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({sch_dmp_gnt, sch_ldpc_wgnt, sch_ldpc_rgnt, sch_out_gnt}));
-  a_grant_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!sch_dmp_gnt || dmp_wr_req) && (!sch_ldpc_wgnt || ldpc_wr_req) &&
-    (!sch_ldpc_rgnt || ldpc_rd_req) && (!sch_out_gnt || out_rd_req));
-  a_dmp_priority :
-  assert property (@(posedge clk) disable iff (!rst_n) dmp_wr_req |-> sch_dmp_gnt);
+  // Requests in priority order from bit 0 (dmp write, ldpc write, ldpc read, out read). The
+  // lowest set bit is the one request that may be granted.
+  logic [3:0] port_req;
+  logic [3:0] port_gnt;
+  assign port_req = {out_rd_req, ldpc_rd_req, ldpc_wr_req, dmp_wr_req};
+  assign port_gnt = {sch_out_gnt, sch_ldpc_rgnt, sch_ldpc_wgnt, sch_dmp_gnt};
+
+  a_port_priority :
+  assert property (@(posedge clk) disable iff (!rst_n) port_gnt == (port_req & (~port_req + 4'd1)));
   a_ldpc_rdata :
   assert property (@(posedge clk) disable iff (!rst_n) sch_ldpc_rgnt |-> ##3 sch_ldpc_rvalid);
   a_ldpc_rvalid_src :
@@ -70,9 +80,66 @@ module dbd_sch_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     dmp_wr_req |-> desc_busy[dmp_wr_desc] &&
     (desc_long[dmp_wr_desc] ? dmp_wr_word < 96 : dmp_wr_word < 24));
-  a_dmp_req_stable :
+
+  // QUEUES
+  // Per VNO, the codewords that finished demapping with DONE while enabled, less those dispatched
+  // and flushed. Dispatches and flushes show one clock after they leave the FIFO, so the pushes
+  // are counted one clock late too, and each count is that of the FIFO in the previous clock.
+  logic [2:0] desc_vno[1 << DW];
+  logic [2:0] request_vno;
+  logic [2:0] end_vno;
+  logic [2:0] flush_vno;
+  logic push;
+  logic push_late;
+  logic [2:0] push_late_vno;
+  int queued[NV];
+  logic [NV-1:0] queue_short;
+  logic [NV-1:0] enabled_last;
+  logic [NV-1:0] avail_last;
+
+  assign end_vno = desc_vno[dmp_end_desc];
+  assign flush_vno = desc_vno[queue_flush_desc];
+  assign push = dmp_end_valid && dmp_end_code == 2'd0 && cfg_vno_en[end_vno];
+
+  always_ff @(posedge clk) begin
+    if (hdr_adm_valid && sch_adm_ready) request_vno <= hdr_adm_vno;
+    if (sch_adm_valid) desc_vno[sch_adm_desc] <= request_vno;
+    enabled_last <= cfg_vno_en;
+    avail_last   <= out_ring_avail;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_late <= 1'b0;
+      for (int v = 0; v < NV; v++) queued[v] <= 0;
+    end else begin
+      push_late     <= push;
+      push_late_vno <= end_vno;
+      for (int v = 0; v < NV; v++) begin
+        queued[v] <= queued[v] + int'(push_late && push_late_vno == v) -
+                     int'(sch_resv_valid && sch_resv_vno == v) -
+                     int'(queue_flush_valid && flush_vno == v);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NV; v++) begin
+      queue_short[v] = queued[v] < int'(sch_resv_valid && sch_resv_vno == v) +
+                                   int'(queue_flush_valid && flush_vno == v);
+    end
+  end
+
+  // a dispatch or flush takes a queued codeword, and both in one clock need two
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_short == '0);
+  // eligible in the clock of the pop
+  a_dispatch_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dmp_wr_req && !sch_dmp_gnt |=> dmp_wr_req && $stable(dmp_wr_desc) && $stable(dmp_wr_word));
+    sch_resv_valid |-> enabled_last[sch_resv_vno] && avail_last[sch_resv_vno]);
+  a_flush_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_flush_valid |-> !enabled_last[flush_vno]);
 
   // DISPATCH, COMPLETION, RECORD
   a_dec_stable :
@@ -227,89 +294,94 @@ module dbd_sch_adm_sva #(
     int'(queue_flush_valid) + int'(out_rel_valid));
 endmodule
 
-module dbd_sch_fifo_sva #(
+module dbd_sch_drr_sva #(
     parameter int NV = 8
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [NV-1:0] cfg_vno_en,
-    input logic push_valid,
-    input logic [2:0] push_vno,
-    input logic pop_valid,
-    input logic [2:0] pop_vno,
-    input logic flush_any,
-    input logic [2:0] flush_vno,
-    input logic [NV-1:0] fifo_nonempty
-);
-
-  a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> fifo_nonempty[pop_vno]);
-  a_pop_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> cfg_vno_en[pop_vno]);
-  a_push_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> cfg_vno_en[push_vno]);
-  a_pops_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pop_valid && flush_any |-> pop_vno != flush_vno);
-
-endmodule
-
-module dbd_sch_drr_sva (
-    input logic clk,
-    input logic rst_n,
+    input logic [NV*20-1:0] cfg_vno_quantum,
     input logic [21:0] round_deficit,
-    input logic [21:0] visit_deficit,
     input logic scan_pop,
     input logic sch_resv_valid,
+    input logic [2:0] sch_resv_vno,
     input logic sch_dec_valid
 );
+
+  // Every visit starts at a deficit of zero or below and adds its quantum once, and a charge
+  // only lowers it, so the deficit of a dispatch lies in (0, quantum]. The largest quantum
+  // since reset bounds it whatever the quantum was when the visit began.
+  int quantum_top[NV];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NV; v++) quantum_top[v] <= 0;
+    end else begin
+      for (int v = 0; v < NV; v++) begin
+        if (int'(cfg_vno_quantum[v*20+:20]) > quantum_top[v]) begin
+          quantum_top[v] <= int'(cfg_vno_quantum[v*20+:20]);
+        end
+      end
+    end
+  end
 
   a_deficit_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     $signed(round_deficit) > -22'sd1048576 && $signed(round_deficit) < 22'sd1048576);
-  a_pop_positive :
+  // the pointer stays on the dispatched VNO until its decoding ends
+  a_dispatch_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scan_pop |-> $signed(visit_deficit) > 0);
+    sch_resv_valid |-> $signed(round_deficit) > 0 &&
+    int'($signed(round_deficit)) <= quantum_top[sch_resv_vno]);
   a_resv_then_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) scan_pop |=> sch_resv_valid ##1 sch_dec_valid);
 
 endmodule
 
 bind dbd_sch dbd_sch_sva u_sch_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .hdr_adm_valid  (hdr_adm_valid),
-    .sch_adm_ready  (sch_adm_ready),
-    .hdr_adm_vno    (hdr_adm_vno),
-    .hdr_adm_mc     (hdr_adm_mc),
-    .sch_adm_valid  (sch_adm_valid),
-    .dmp_wr_req     (dmp_wr_req),
-    .sch_dmp_gnt    (sch_dmp_gnt),
-    .dmp_wr_desc    (dmp_wr_desc),
-    .dmp_wr_word    (dmp_wr_word),
-    .ldpc_rd_req    (ldpc_rd_req),
-    .sch_ldpc_rgnt  (sch_ldpc_rgnt),
-    .sch_ldpc_rvalid(sch_ldpc_rvalid),
-    .ldpc_wr_req    (ldpc_wr_req),
-    .sch_ldpc_wgnt  (sch_ldpc_wgnt),
-    .out_rd_req     (out_rd_req),
-    .sch_out_gnt    (sch_out_gnt),
-    .sch_out_rvalid (sch_out_rvalid),
-    .out_rd_word    (out_rd_word),
-    .sch_dec_valid  (sch_dec_valid),
-    .ldpc_dec_ready (ldpc_dec_ready),
-    .sch_dec_desc   (sch_dec_desc),
-    .sch_dec_dir    (sch_dec_dir),
-    .ldpc_done_valid(ldpc_done_valid),
-    .ldpc_done_desc (ldpc_done_desc),
-    .drr_state      (u_drr.drr_state),
-    .sch_rec_valid  (sch_rec_valid),
-    .out_rec_ready  (out_rec_ready),
-    .sch_rec_desc   (sch_rec_desc),
-    .sch_rec_page   (sch_rec_page),
-    .sch_rec_bytes  (sch_rec_bytes),
-    .desc_busy      (u_adm.desc_busy),
-    .desc_long      (u_adm.desc_long)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .hdr_adm_valid    (hdr_adm_valid),
+    .sch_adm_ready    (sch_adm_ready),
+    .hdr_adm_vno      (hdr_adm_vno),
+    .hdr_adm_mc       (hdr_adm_mc),
+    .sch_adm_valid    (sch_adm_valid),
+    .sch_adm_desc     (sch_adm_desc),
+    .cfg_vno_en       (cfg_vno_en),
+    .out_ring_avail   (out_ring_avail),
+    .dmp_end_valid    (dmp_end_valid),
+    .dmp_end_desc     (dmp_end_desc),
+    .dmp_end_code     (dmp_end_code),
+    .sch_resv_valid   (sch_resv_valid),
+    .sch_resv_vno     (sch_resv_vno),
+    .queue_flush_valid(queue_flush_valid),
+    .queue_flush_desc (queue_flush_desc),
+    .dmp_wr_req       (dmp_wr_req),
+    .sch_dmp_gnt      (sch_dmp_gnt),
+    .dmp_wr_desc      (dmp_wr_desc),
+    .dmp_wr_word      (dmp_wr_word),
+    .ldpc_rd_req      (ldpc_rd_req),
+    .sch_ldpc_rgnt    (sch_ldpc_rgnt),
+    .sch_ldpc_rvalid  (sch_ldpc_rvalid),
+    .ldpc_wr_req      (ldpc_wr_req),
+    .sch_ldpc_wgnt    (sch_ldpc_wgnt),
+    .out_rd_req       (out_rd_req),
+    .sch_out_gnt      (sch_out_gnt),
+    .sch_out_rvalid   (sch_out_rvalid),
+    .out_rd_word      (out_rd_word),
+    .sch_dec_valid    (sch_dec_valid),
+    .ldpc_dec_ready   (ldpc_dec_ready),
+    .sch_dec_desc     (sch_dec_desc),
+    .sch_dec_dir      (sch_dec_dir),
+    .ldpc_done_valid  (ldpc_done_valid),
+    .ldpc_done_desc   (ldpc_done_desc),
+    .drr_state        (u_drr.drr_state),
+    .sch_rec_valid    (sch_rec_valid),
+    .out_rec_ready    (out_rec_ready),
+    .sch_rec_desc     (sch_rec_desc),
+    .sch_rec_page     (sch_rec_page),
+    .sch_rec_bytes    (sch_rec_bytes),
+    .desc_busy        (u_adm.desc_busy),
+    .desc_long        (u_adm.desc_long)
 );
 
 bind dbd_sch_adm dbd_sch_adm_sva u_adm_sva (
@@ -348,25 +420,13 @@ bind dbd_sch_adm dbd_sch_adm_sva u_adm_sva (
     .out_rel_desc     (out_rel_desc)
 );
 
-bind dbd_sch_fifo dbd_sch_fifo_sva u_fifo_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cfg_vno_en   (cfg_vno_en),
-    .push_valid   (push_valid),
-    .push_vno     (push_vno),
-    .pop_valid    (pop_valid),
-    .pop_vno      (pop_vno),
-    .flush_any    (flush_any),
-    .flush_vno    (flush_vno),
-    .fifo_nonempty(fifo_nonempty)
-);
-
 bind dbd_sch_drr dbd_sch_drr_sva u_drr_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .round_deficit (round_deficit),
-    .visit_deficit (visit_deficit),
-    .scan_pop      (scan_pop),
-    .sch_resv_valid(sch_resv_valid),
-    .sch_dec_valid (sch_dec_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_vno_quantum(cfg_vno_quantum),
+    .round_deficit  (round_deficit),
+    .scan_pop       (scan_pop),
+    .sch_resv_valid (sch_resv_valid),
+    .sch_resv_vno   (sch_resv_vno),
+    .sch_dec_valid  (sch_dec_valid)
 );
