@@ -115,9 +115,53 @@ def window_overlap():
     return base.Scenario('window_overlap', [first, second], vnos, modcods, [1], [phase], noise_sigma=sigma)
 
 
+def code_not_loaded():
+    """MODCOD 5 names code 3, which is not loaded, and is a header mismatch on both carriers until software
+    loads the code between the first two superframes. Code 2 of MODCOD 6 is cleared (DIR_SHAPE 0) between
+    the last two, and its bursts are header mismatches again. VNO_PAGES reads 0 during mismatched bursts."""
+    base = _base()
+    rng = gen.rng_for('code_not_loaded/impairments')
+    first = base._qpsk_carrier()
+    second = _second_carrier(first)
+    vnos = [base.Vno(1, ring_base=0x10000000, ring_stride=3, plan_base=0, plan_cap=4),
+            base.Vno(2, ring_base=0x10100000, ring_stride=3, plan_base=8, plan_cap=4)]
+    modcods = {3: (1 << 16) | (1 << 2) | 0,
+               5: (1 << 16) | (3 << 2) | 0,
+               6: (1 << 16) | (2 << 2) | 1}
+    plan = [gen.Slot(0, 1, 16, 940, 0x68), gen.Slot(1, 2, 28, 940, 0x68),
+            gen.Slot(0, 1, 1000, 940, 0x68), gen.Slot(1, 2, 1012, 940, 0x68)]
+    entries = [[5, 6, 3, 5],
+               [5, 6, 3, 5],
+               [6, 6, 5, 3]]
+    sends = [[base.Transmit(modcod_index=entry, impairment=base._impairment(rng)) for entry in row] for row in entries]
+    superframe = 2400
+    phase = base.Phase(superframe_symbols=superframe, plans=[plan] * len(entries), sends=sends)
+    sigma = channel.sigma_for(20.0, first.amplitude, first.rate)
+
+    # code 3 loaded after the last header of the first superframe, DIR_SHAPE last
+    code = base.codes.load()[3]
+    entry = 0x1000 + 4 * code.index
+    load = [(base.region(5, code.base + offset), word) for offset, word in enumerate(code.matrix_words())]
+    load += [(base.region(5, entry), code.base),
+             (base.region(5, entry + 2), code.edges),
+             (base.region(5, entry + 1), len(code.layers) | (code.cols << 8) | (code.kcols << 16))]
+    writes = [(0, 1300 + k, addr, data) for k, (addr, data) in enumerate(load)]
+
+    # code 2 cleared once the second superframe's codeword on it is released
+    writes.append((0, superframe + 1400, base.region(5, 0x1000 + 4 * 2 + 1), 0))
+
+    pages = base.VNO_PAGES
+    reads = [(0, 500, base.vno_reg(1, pages), 0x7F), (0, 1500, base.vno_reg(2, pages), 0x7F),
+             (0, 2 * superframe + 500, base.vno_reg(1, pages), 0x7F),
+             (0, 2 * superframe + 500, base.vno_reg(2, pages), 0x7F)]
+    return base.Scenario('code_not_loaded', [first, second], vnos, modcods, [1, 2], [phase], noise_sigma=sigma,
+                         late_writes=writes, late_reads=reads)
+
+
 SCENARIOS = {
     'vno_disable_traffic': vno_disable_traffic,
     'capped_decode': capped_decode,
     'table_rewrite': table_rewrite,
+    'code_not_loaded': code_not_loaded,
     'window_overlap': window_overlap,
 }

@@ -47,6 +47,9 @@ CAR_FDELAY = 0x1C
 VNO_CTRL, VNO_STATUS, VNO_IRQ_MASK, VNO_QUOTA, VNO_QUANTUM, VNO_ICAP = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
 RING_BASE, RING_CFG, RING_PROD, RING_CONS, VNO_PAGES = 0x18, 0x1C, 0x20, 0x24, 0x28
 
+# DIR_BASE, DIR_SHAPE and DIR_EDGES bits kept by the code directory
+DIR_FIELD_MASKS = (0xFFF, 0x7F7F7F, 0x1FFF)
+
 # record metadata compared: all but the decoder clocks of word 3, which depend on LLR buffer waits
 META_MASK = [(1 << 64) - 1] * 8
 META_MASK[3] &= ~(((1 << 20) - 1) << 8)
@@ -444,6 +447,8 @@ class BackEnd:
             self.hdr.config_write(entry, word)
         for index in sc.code_indices:
             self.hdr.directory[index] = code_table[index].directory_entry()
+        self.configured_rows = {code.base + offset for code in (code_table[i] for i in sc.code_indices)
+                                for offset in range(code.edges)}
         self.trk = trk.Stream()
         self.dmp = dmp.Stream()
         self.stats = {}
@@ -484,6 +489,7 @@ class BackEnd:
 
         heard = clock_of((burst.track.pos >> 16) + 2)
         self.modcod_table_at(heard)
+        directory, rows = self.code_table_at(heard)
         slot = hdr.Slot(window.vno, window.slot, window.len, window.mcmask, burst.l0,
                                     burst.acq.timing, window.sfn, burst.sftime)
         self.hdr.burst(car.index, slot)
@@ -506,6 +512,7 @@ class BackEnd:
         # admission is granted: every scenario keeps a VNO's slots per superframe within its quota, except for
         # the VNOs whose admissions the model decides (sc.quota_vnos)
         mc = decision.mc
+        self.check_code_loaded((mc >> 2) & 0xF, directory, rows, heard)
         long_code = (mc >> 14) & 1
         if window.vno in self.sc.quota_vnos and not self.admit_by_quota(window.vno, 4 if long_code else 1, heard):
             a = decision.admission
@@ -766,31 +773,88 @@ class BackEnd:
                     clock, hold[0]))
         return held
 
-    def code_word(self, word):
-        """Region 5 word as configured, None where no configured code has it."""
-        for index in self.sc.code_indices:
-            code = self.codes[index]
+    # CODE TABLE
+
+    def default_directory(self, index):
+        """DIR_BASE, DIR_SHAPE and DIR_EDGES of a default code."""
+        code = self.codes[index]
+        return [code.base, len(code.layers) | (code.cols << 8) | (code.kcols << 16), code.edges]
+
+    def code_table_at(self, heard):
+        """Directory words as hdr holds them for a header that ends at the ADC in clock `heard`, and the
+        matrix words written by then. Every late write is taken as accepted here, and resolve_controls
+        makes sure that a refused one changes nothing."""
+        running = {index: self.default_directory(index) for index in self.sc.code_indices}
+        words = {index: list(entry) for index, entry in running.items()}
+        rows = set(self.configured_rows)
+        for clock, addr, data in sorted(self.late_writes(lambda a: a >> 16 == 5)):
+            word = (addr & 0xFFFF) >> 2
+            if word < 0x1000:
+                if clock < heard:
+                    rows.add(word)
+                continue
+            index, slot = (word - 0x1000) // 4, word & 3
+            if index >= codes.NCODE or slot == 3:
+                continue
+            value = data & DIR_FIELD_MASKS[slot]
+            entry = running.setdefault(index, [0, 0, 0])
+            if entry[slot] == value:
+                continue
+            entry[slot] = value
+            if heard - CONTROL_MARGIN < clock < heard + HEADER_LATENCY + CONTROL_MARGIN:
+                raise ValueError('directory entry %d changed at clock %d, too close to a header at %d' % (
+                    index, clock, heard))
+            if clock < heard:
+                words.setdefault(index, [0, 0, 0])[slot] = value
+        for index in range(codes.NCODE):
+            base, shape, _ = words.get(index, (0, 0, 0))
+            self.hdr.directory[index] = (base | (shape & 0x7F) << codes.DIR_LAYERS_LSB
+                                         | ((shape >> 8) & 0x7F) << codes.DIR_COLS_LSB
+                                         | ((shape >> 16) & 0x7F) << codes.DIR_KCOLS_LSB)
+        return words, rows
+
+    def check_code_loaded(self, index, directory, rows, heard):
+        """The decoder model runs the default code, so an admitted code must be loaded as that code."""
+        code = self.codes.get(index)
+        if code is None or directory.get(index) != self.default_directory(index):
+            raise ValueError('header at clock %d admitted on directory entry %d, which does not hold its default '
+                             'code, and that is not modelled' % (heard, index))
+        if not all(code.base + offset in rows for offset in range(code.edges)):
+            raise ValueError('header at clock %d admitted on code %d before its matrix words are written' % (
+                heard, index))
+
+    def matrix_word(self, word):
+        """Matrix word of the default code that covers address `word`, None where no code does."""
+        for code in self.codes.values():
             if code.base <= word < code.base + code.edges:
                 return code.matrix_words()[word - code.base]
-            if word >> 2 == 0x400 + index:
-                shape = len(code.layers) | (code.cols << 8) | (code.kcols << 16)
-                return (code.base, shape, code.edges, None)[word & 3]
         return None
 
     def resolve_controls(self, script):
         """Expected answers of the late accesses: refused code writes, DRAINED and the pages held."""
+        directory = {index: self.default_directory(index) for index in self.sc.code_indices}
         for clock, kind, addr, value, line in self.controls:
             if kind == 'write' and addr >> 16 == 5:
                 word = (addr & 0xFFFF) >> 2
+                if word >= 0x1000 + 4 * codes.NCODE:
+                    raise ValueError('code table word %x is outside the matrix and the directory' % word)
                 if word >= 0x1000:
-                    refused = self.held_at(clock, lambda h: h[1] == (word - 0x1000) // 4)
+                    index, slot = (word - 0x1000) // 4, word & 3
+                    refused = slot == 3 or self.held_at(clock, lambda h: h[1] == index)
                 else:
                     refused = self.held_at(clock, lambda h: self.codes[h[1]].base <= word
                                            < self.codes[h[1]].base + self.codes[h[1]].edges)
                 if refused:
                     script.lines[line] = 'WE %05x %08x' % (addr, value & 0xFFFFFFFF)
-                elif value != self.code_word(word):
-                    raise ValueError('code table word %x rewritten with new contents, which is not modelled' % word)
+                if word >= 0x1000 and slot != 3:
+                    entry = directory.setdefault(index, [0, 0, 0])
+                    masked = value & DIR_FIELD_MASKS[slot]
+                    if refused and masked != entry[slot]:
+                        raise ValueError('directory word %x refused with new contents, which is not modelled' % word)
+                    entry[slot] = masked
+                elif word < 0x1000 and not refused and value != self.matrix_word(word):
+                    raise ValueError('matrix word %x written with other contents than its default code, which is '
+                                     'not modelled' % word)
             elif kind == 'read':
                 vno, offset = (addr - 0x400) // 0x40, (addr - 0x400) % 0x40
                 if not 0x400 <= addr < 0x600 or offset not in (VNO_STATUS, VNO_PAGES):
