@@ -309,4 +309,4 @@ A row whose test is not written yet says so and is also in the known-issues list
      - MODCOD entry 1 names code 11, whose directory entry software has not written yet (LAYERS = 0). A header that selects entry 1 passed, so the burst was admitted with a directory copy of no layers and no columns, and the decoder then read matrix and posterior words the code does not own.
      - serious
      - Check 3 of the header validation also requires LAYERS other than 0 in the named directory entry, so such a header is the drop 'header mismatch' and writes no LLR.
-     - ``unit hdr unloaded_code`` (MODCOD entries 1 and 4 name empty directory entries; fails without the fix with 42 errors); the other ``unit hdr`` seeds and ``meet_hdr``
+     - ``unit hdr unloaded_code`` (MODCOD entries 1 and 4 name empty directory entries; fails without the fix with 42 errors); top-level ``code_not_loaded`` (a code loaded and cleared between superframes; fails with the check forced to pass, on a page held for the burst); the other ``unit hdr`` seeds and ``meet_hdr``
