@@ -362,6 +362,145 @@ module tb_meet_sch;
     if (!sch_vno_idle[6]) fail("VNO 6 not idle after the release");
   endtask
 
+  // Ticks the given clocks from the first clock in which VNO v is disabled with its FIFO holding
+  // the codewords in queue. Fails on a reservation or dispatch for v, collects the flushed
+  // descriptors and tells whether the scan examined v while its FIFO still held one of them.
+  task automatic watch_flush(input int v, input logic [DBD_DESC_W-1:0] queue[$], input int clocks,
+                             ref logic [DBD_DESC_W-1:0] flushed[$], output bit examined);
+    int popped = 0;
+    bit offered = 1'b0;
+    examined = 1'b0;
+    for (int k = 0; k < clocks; k++) begin
+      if (dut.u_sch_formal_sva.queue_flush_valid) begin
+        flushed.push_back(dut.u_sch_formal_sva.queue_flush_desc);
+        popped++;
+      end
+      if (popped < queue.size() && !cfg_vno_en[v] && dut.u_sch_formal_sva.scan_active &&
+          dut.u_sch_formal_sva.round_vno == v[DBD_VNO_W-1:0])
+        examined = 1'b1;
+      if (k > 0 && sch_resv_valid && sch_resv_vno == v[DBD_VNO_W-1:0])
+        fail($sformatf("ring entry reserved for disabled VNO %0d, %0d clocks into its flush", v, k));
+      if (!offered && sch_dec_valid && sch_dec_desc inside {queue}) begin
+        fail($sformatf("descriptor %0d of disabled VNO %0d offered to the decoder", sch_dec_desc, v));
+        offered = 1'b1;
+      end
+      tick();
+    end
+  endtask
+
+  // Every queued descriptor must leave by the flush exactly once.
+  task automatic check_flushed(input logic [DBD_DESC_W-1:0] queue[$],
+                               input logic [DBD_DESC_W-1:0] flushed[$]);
+    foreach (queue[k]) begin
+      int hits = 0;
+      foreach (flushed[j]) if (flushed[j] == queue[k]) hits++;
+      if (hits != 1) fail($sformatf("queued descriptor %0d flushed %0d times", queue[k], hits));
+    end
+    if (flushed.size() != queue.size())
+      fail($sformatf("%0d FIFO flushes for %0d queued codewords", flushed.size(), queue.size()));
+  endtask
+
+  // VNO 3 has eight codewords queued when it is disabled, so its flush lasts eight clocks. In the
+  // first part the decoder is busy with VNO 1 and finishes in the clock of the disable write, so
+  // the scan restarts after the record request and reaches VNO 3 within the flush. VNO 6 is
+  // queued behind it and must still be served. In the second part the decoder is free and the
+  // ring of VNO 3 is full until the clock in which the disable takes effect, and eight clocks of
+  // scanning visit every VNO once.
+  task automatic t_no_dispatch_when_disabled();
+    logic [DBD_DESC_W-1:0] busy;
+    logic [DBD_DESC_W-1:0] other;
+    logic [DBD_DESC_W-1:0] desc;
+    logic [DBD_DESC_W-1:0] queue[$];
+    logic [DBD_DESC_W-1:0] flushed[$];
+    bit examined;
+    int icap;
+    cfg_vno_en[1] = 1'b1;
+    cfg_vno_en[3] = 1'b1;
+    cfg_vno_en[6] = 1'b1;
+    out_ring_avail = '1;
+    tick(2);
+
+    // decoder busy with VNO 1
+    queue_and_pop(1, busy);
+    take_dispatch(icap);
+    for (int k = 0; k < 8; k++) begin
+      admit(3, 50 + k, desc);
+      queue.push_back(desc);
+    end
+    admit(6, 58, other);
+    foreach (queue[k]) begin
+      demap_done(queue[k]);
+      tick();
+    end
+    demap_done(other);
+    tick();
+    dmp_end_valid = 1'b0;
+    tick(4);
+    if (resv_count[3] != 0 || resv_count[6] != 0) fail("a queued codeword was dispatched while the decoder was busy");
+
+    // decode ends in the clock of the disable write
+    ldpc_done_valid = 1'b1;
+    ldpc_done_desc = busy;
+    ldpc_done_iters = 6'd3;
+    ldpc_done_clocks = 20'd300;
+    ldpc_done_synd_ok = 1'b1;
+    ldpc_done_crc_ok = 1'b1;
+    set_enable_next(3, 1'b0);
+    ldpc_done_valid = 1'b0;
+    watch_flush(3, queue, 24, flushed, examined);
+    if (!examined) fail("the scan never examined VNO 3 during its flush after the decoder became free");
+    check_flushed(queue, flushed);
+    if (!sch_dec_valid || sch_dec_desc != other)
+      fail($sformatf("VNO 6 not offered to the decoder after the flush (valid %0b, descriptor %0d)",
+                     sch_dec_valid, sch_dec_desc));
+    take_dispatch(icap);
+    finish_decode(other);
+    if (records != 2 || resv_count[6] != 1) fail("VNO 6 not served while VNO 3 was flushed");
+    release_record(busy);
+    release_record(other);
+    tick(40);
+    if (evt_count[3][DBD_EVT_FLUSHED] != 8)
+      fail($sformatf("VNO 3 counted %0d 'flushed' for 8 queued", evt_count[3][DBD_EVT_FLUSHED]));
+    if (resv_count[3] != 0 || unresv_count[3] != 0) fail("ring reservations seen for VNO 3");
+    if (pages_of(3) != 0) fail($sformatf("VNO 3 holds %0d pages after the flush", pages_of(3)));
+    if (!sch_vno_idle[3]) fail("VNO 3 not idle after the flush");
+
+    // ring of VNO 3 full until the disable
+    cfg_vno_en[3] = 1'b1;
+    out_ring_avail[3] = 1'b0;
+    tick(2);
+    queue.delete();
+    flushed.delete();
+    for (int k = 0; k < 8; k++) begin
+      admit(3, 60 + k, desc);
+      queue.push_back(desc);
+    end
+    foreach (queue[k]) begin
+      demap_done(queue[k]);
+      tick();
+    end
+    dmp_end_valid = 1'b0;
+    tick(4);
+    cfg_vno_en[3] = 1'b0;
+    out_ring_avail[3] = 1'b1;
+    watch_flush(3, queue, 24, flushed, examined);
+    if (!examined) fail("the scan never examined VNO 3 during its flush with ring room");
+    check_flushed(queue, flushed);
+    tick(40);
+    if (evt_count[3][DBD_EVT_FLUSHED] != 16)
+      fail($sformatf("VNO 3 counted %0d 'flushed' for 16 queued", evt_count[3][DBD_EVT_FLUSHED]));
+    if (resv_count[3] != 0 || unresv_count[3] != 0) fail("ring reservations seen for VNO 3");
+    if (pages_of(3) != 0) fail($sformatf("VNO 3 holds %0d pages after the flush", pages_of(3)));
+
+    // VNO 1 still served
+    queue_and_pop(1, desc);
+    take_dispatch(icap);
+    finish_decode(desc);
+    if (records != 3 || sch_rec_desc != desc) fail("VNO 1 not served after the flushes");
+    release_record(desc);
+    if (pages_of(1) != 0 || pages_of(6) != 0) fail("VNO 1 or 6 holds pages after its releases");
+  endtask
+
   // RUN
   string test_name;
 
@@ -412,6 +551,7 @@ module tb_meet_sch;
       "disable_at_dispatch": t_disable_at_dispatch();
       "disable_at_demap_end": t_disable_at_demap_end();
       "disable_at_decode_end": t_disable_at_decode_end();
+      "no_dispatch_when_disabled": t_no_dispatch_when_disabled();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     end_case("tb_meet_sch", test_name);
