@@ -491,7 +491,8 @@ Each new assertion failed on a copy of the RTL with a one-line fault, in ``sch c
    * - quantum added at every examination, not only at the start of a visit
      - ``a_dispatch_credit``
 
-``round_eligible`` without ``cfg_vno_en`` passed every sch and meet_sch test, because a disabled VNO's FIFO is flushed one codeword per clock before the scan comes to it, so no unit test dispatches from a disabled VNO.
+``round_eligible`` without ``cfg_vno_en`` passed every sch and meet_sch test of that revision, because a disabled VNO's FIFO is flushed one codeword per clock before the scan comes to it.
+The case ``meet_sch no_dispatch_when_disabled`` now lets the scan reach a VNO whose flush still holds codewords, with the decoder just freed and then with ring room arriving with the disable, and it fails on that fault (bench check and ``a_dispatch_eligible``).
 The same read found the fault of DR-58 (Design review), which no checker covered.
 
 Formal limits
