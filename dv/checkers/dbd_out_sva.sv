@@ -5,7 +5,10 @@ module dbd_out_sva #(
     input logic rst_n,
     input logic psel,
     input logic penable,
+    input logic pwrite,
     input logic [19:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
     input logic pready,
     input logic pslverr,
     input logic [31:0] prdata,
@@ -18,6 +21,8 @@ module dbd_out_sva #(
     input logic m_axi_wlast,
     input logic m_axi_wvalid,
     input logic m_axi_wready,
+    input logic [2:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
     input logic m_axi_bvalid,
     input logic m_axi_bready,
     input logic [NV*26-1:0] ring_base,
@@ -27,8 +32,12 @@ module dbd_out_sva #(
     input logic start_valid,
     input logic [2:0] start_vno,
     input logic out_rel_valid,
+    input logic [6:0] out_rel_desc,
     input logic sch_rec_valid,
-    input logic out_rec_ready
+    input logic [6:0] sch_rec_desc,
+    input logic [2:0] sch_rec_vno,
+    input logic out_rec_ready,
+    input logic [NV-1:0] ring_halted
 );
 
   // APB
@@ -60,8 +69,6 @@ module dbd_out_sva #(
   assert property (@(posedge clk) in_reset && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
   // BURST SHAPE
-  a_len :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen < 16);
   a_align :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[2:0] == 3'd0);
   a_no_4k :
@@ -79,31 +86,74 @@ module dbd_out_sva #(
     {2'b00, m_axi_awaddr} + ({26'd0, m_axi_awlen} + 34'd1) * 8 <= hi);
 
   // WLAST closes a data burst as long as its address says, pairing bursts in order
-  int aw_lens[$];
-  int w_lens[$];
+  typedef struct {
+    int id;
+    logic [31:0] addr;
+    int beats;
+  } aw_burst_t;
+  typedef struct {
+    int beats;
+    int bytes;  // payload bytes of metadata word 3, if the burst has that beat
+  } w_burst_t;
+  aw_burst_t aw_bursts[$];
+  w_burst_t w_bursts[$];
   int w_count;
+  int w_bytes;
   logic len_bad;
+
+  // Bursts of a record are cut at 16 beats, the record end and the next 4 KB boundary. A burst
+  // opens a new record unless it continues the last burst of its ID while that record has beats
+  // left. The record length comes from the payload bytes in its own metadata.
+  int rec_left[NV];
+  logic [31:0] rec_next[NV];
+  logic shape_bad;
+
+  function automatic int burst_expected(input int left, input logic [31:0] addr);
+    int beats;
+    int to_4k;
+    beats = (left < 16) ? left : 16;
+    to_4k = 512 - int'(addr[11:3]);
+    return (beats < to_4k) ? beats : to_4k;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_lens.delete();
-      w_lens.delete();
+      aw_bursts.delete();
+      w_bursts.delete();
       w_count <= 0;
+      w_bytes <= -1;
       len_bad <= 1'b0;
+      shape_bad <= 1'b0;
+      for (int v = 0; v < NV; v++) begin
+        rec_left[v] <= 0;
+        rec_next[v] <= '0;
+      end
     end else begin
-      if (m_axi_awvalid && m_axi_awready) aw_lens.push_back(m_axi_awlen + 1);
+      if (m_axi_awvalid && m_axi_awready)
+        aw_bursts.push_back('{int'(m_axi_awid), m_axi_awaddr, int'(m_axi_awlen) + 1});
       if (m_axi_wvalid && m_axi_wready) begin
         if (m_axi_wlast) begin
-          w_lens.push_back(w_count + 1);
+          w_bursts.push_back('{w_count + 1, (w_count == 3) ? int'(m_axi_wdata[47:32]) : w_bytes});
           w_count <= 0;
+          w_bytes <= -1;
         end else begin
           w_count <= w_count + 1;
+          if (w_count == 3) w_bytes <= int'(m_axi_wdata[47:32]);
         end
       end
-      len_bad <= 1'b0;
-      if (aw_lens.size() != 0 && w_lens.size() != 0) begin
-        len_bad <= (aw_lens[0] != w_lens[0]);
-        void'(aw_lens.pop_front());
-        void'(w_lens.pop_front());
+      len_bad   <= 1'b0;
+      shape_bad <= 1'b0;
+      if (aw_bursts.size() != 0 && w_bursts.size() != 0) begin
+        automatic aw_burst_t aw = aw_bursts.pop_front();
+        automatic w_burst_t w = w_bursts.pop_front();
+        automatic int left = rec_left[aw.id];
+        len_bad <= (aw.beats != w.beats);
+        if (left == 0 || aw.addr != rec_next[aw.id]) begin
+          left = (w.bytes < 0) ? 0 : 8 + w.bytes / 8;
+        end
+        shape_bad <= (left == 0) || (aw.beats != burst_expected(left, aw.addr));
+        rec_left[aw.id] <= (aw.beats < left) ? left - aw.beats : 0;
+        rec_next[aw.id] <= aw.addr + 32'(aw.beats * 8);
       end
     end
   end
@@ -111,6 +161,8 @@ module dbd_out_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !len_bad);
   a_burst_max :
   assert property (@(posedge clk) disable iff (!rst_n) w_count < 16);
+  a_burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) !shape_bad);
 
   // RECORDS IN FLIGHT
   a_two_per_vno :
@@ -118,8 +170,91 @@ module dbd_out_sva #(
     start_valid |-> !slot_valid[start_vno*2+1]);
 
   // RECORD HANDSHAKE
+  // out_rec_ready is a constant of the specification outside reset, so it is checked in every
+  // clock, not only with a request. It is low in the first clock after reset.
+  logic run_before;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_before <= 1'b0;
+    else run_before <= 1'b1;
+  end
+
   a_rec_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_rec_valid |-> out_rec_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) run_before |-> out_rec_ready);
+
+  // HALT AND RESTART
+  // Records held per VNO, from the request and release ports. A release counts in its own
+  // clock and a request from the clock after its transfer.
+  logic [2:0] desc_vno[128];
+  int held[NV];
+  logic [NV-1:0] rel_now;
+  logic [NV-1:0] empty;
+
+  always_comb begin
+    for (int v = 0; v < NV; v++) begin
+      rel_now[v] = out_rel_valid && desc_vno[out_rel_desc] == 3'(v);
+      empty[v] = held[v] - int'(rel_now[v]) == 0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NV; v++) held[v] <= 0;
+    end else begin
+      for (int v = 0; v < NV; v++) begin
+        held[v] <= held[v] - int'(rel_now[v]) +
+                   int'(sch_rec_valid && out_rec_ready && sch_rec_vno == 3'(v));
+      end
+      if (sch_rec_valid && out_rec_ready) desc_vno[sch_rec_desc] <= sch_rec_vno;
+    end
+  end
+
+  // RESTART written in the first access clock of a VNO_CTRL write, taken if HALTED is set in
+  // that clock and kept until HALTED clears
+  logic access_before;
+  logic [NV-1:0] restart_write;
+  logic [NV-1:0] restart_taken;
+  logic [NV-1:0] error_resp;
+
+  always_comb begin
+    for (int v = 0; v < NV; v++) begin
+      restart_write[v] = psel && penable && !access_before && pwrite && pstrb == 4'hF &&
+                         paddr[19:2] == 18'((20'h400 + 20'h40 * v) >> 2) && pwdata[1];
+      error_resp[v] = m_axi_bvalid && m_axi_bready && m_axi_bresp[1] && m_axi_bid == 3'(v);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_before <= 1'b0;
+      restart_taken <= '0;
+    end else begin
+      access_before <= psel && penable && !pready;
+      restart_taken <= ring_halted & (restart_taken | restart_write);
+    end
+  end
+
+  genvar gv;
+  generate
+    for (gv = 0; gv < NV; gv++) begin : g_halt
+      // an error response halts the ring in the next clock, and nothing else does
+      a_halt_on_error :
+      assert property (@(posedge clk) disable iff (!rst_n) error_resp[gv] |=> ring_halted[gv]);
+      a_halt_only_on_error :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ring_halted[gv] && !$past(ring_halted[gv]) |-> $past(error_resp[gv]));
+      // HALTED clears only after a restart was taken and with no record of the VNO left in out
+      a_clear_asked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $past(ring_halted[gv]) && !ring_halted[gv] |-> $past(restart_taken[gv]));
+      a_clear_empty :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $past(ring_halted[gv]) && !ring_halted[gv] |-> $past(empty[gv]));
+      // and it does clear once both hold
+      a_restart_clears :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (restart_taken[gv] && ring_halted[gv] && empty[gv])[*2] |=> !ring_halted[gv]);
+    end
+  endgenerate
 
 endmodule
 
@@ -128,7 +263,10 @@ bind dbd_out dbd_out_sva u_out_sva (
     .rst_n        (rst_n),
     .psel         (psel),
     .penable      (penable),
+    .pwrite       (pwrite),
     .paddr        (paddr),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
     .pready       (pready),
     .pslverr      (pslverr),
     .prdata       (prdata),
@@ -141,6 +279,8 @@ bind dbd_out dbd_out_sva u_out_sva (
     .m_axi_wlast  (m_axi_wlast),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready),
     .ring_base    (ring_base),
@@ -150,8 +290,12 @@ bind dbd_out dbd_out_sva u_out_sva (
     .start_valid  (start_valid),
     .start_vno    (start_vno),
     .out_rel_valid(out_rel_valid),
+    .out_rel_desc (out_rel_desc),
     .sch_rec_valid(sch_rec_valid),
-    .out_rec_ready(out_rec_ready)
+    .sch_rec_desc (sch_rec_desc),
+    .sch_rec_vno  (sch_rec_vno),
+    .out_rec_ready(out_rec_ready),
+    .ring_halted  (ring_halted)
 );
 
 module dbd_out_rec_sva #(
@@ -204,52 +348,12 @@ module dbd_out_track_sva #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [NV-1:0] vno_restart,
-    input logic [NV-1:0] queue_nonempty,
-    input logic drop_valid,
-    input logic [2:0] drop_vno,
-    input logic [NV*2-1:0] slot_valid,
     input logic [NV-1:0] ring_halted,
     input logic [NV-1:0] restart_pend
 );
 
-  // RESTART TAKEN
-  // Rebuilt from the ports: a RESTART pulse counts when the ring was halted in the clock of its
-  // write, the clock before the pulse, and it is kept until HALTED clears.
-  logic [NV-1:0] halted_before;
-  logic [NV-1:0] asked;
-  logic [NV-1:0] empty;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      halted_before <= '0;
-      asked <= '0;
-    end else begin
-      halted_before <= ring_halted;
-      asked <= ring_halted & (asked | (vno_restart & halted_before));
-    end
-  end
-
-  always_comb begin
-    for (int v = 0; v < NV; v++) begin
-      empty[v] = slot_valid[v*2+:2] == 2'b00 && !queue_nonempty[v] && !(drop_valid && drop_vno == v);
-    end
-  end
-
   a_pend_halted :
   assert property (@(posedge clk) disable iff (!rst_n) (restart_pend & ~ring_halted) == '0);
-
-  genvar gv;
-  generate
-    for (gv = 0; gv < NV; gv++) begin : g_restart
-      // a halted ring with a restart taken and no record left in out clears HALTED
-      a_restart_clears :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        asked[gv] && ring_halted[gv] && empty[gv] |=> !ring_halted[gv]);
-      // and HALTED clears only after a restart taken
-      a_clear_asked :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(ring_halted[gv]) |-> asked[gv]);
-    end
-  endgenerate
 
 endmodule
 
@@ -315,13 +419,8 @@ bind dbd_out_axi dbd_out_axi_sva u_out_axi_sva (
 );
 
 bind dbd_out_track dbd_out_track_sva u_out_track_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .vno_restart   (vno_restart),
-    .queue_nonempty(queue_nonempty),
-    .drop_valid    (drop_valid),
-    .drop_vno      (drop_vno),
-    .slot_valid    (slot_valid),
-    .ring_halted   (ring_halted),
-    .restart_pend  (restart_pend)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ring_halted (ring_halted),
+    .restart_pend(restart_pend)
 );
