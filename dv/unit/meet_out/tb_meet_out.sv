@@ -606,6 +606,49 @@ module tb_meet_out;
     rd_check(creg(3, DBD_EVT_RECORD), 32'hFFFF_FFFF, 32'd0, "records written");
   endtask
 
+  // A waits for its response when B is picked to start, and A's SLVERR comes in that clock. The
+  // RESTART written in the next clock is taken, but B is still in out, so HALTED must stay set
+  // until B is released as 'bus error'.
+  task automatic t_restart_after_error_at_pick();
+    logic [31:0] r;
+    int guard = 0;
+    ring_setup(3, 2);
+    reserve(3);
+    reserve(3);
+    send_record(3);
+    wait_bursts(3, 1);
+    b_desc = next_desc;
+    send_record(3);
+
+    while (!(dut.u_rec.pick_start && dut.u_rec.pick_vno == 3'd3 &&
+             dut.u_rec.store_raddr == b_desc[6:0])) begin
+      tick();
+      if (++guard > 200) begin
+        fail("record B never picked");
+        return;
+      end
+    end
+    respond(3, 2'b10);
+    meet(dut.u_track.s_valid[3] == 2'b01 && dut.u_track.s_all[3][0] && dut.u_track.s0_wait[3] == 1,
+         "SLVERR for A in the clock B is picked");
+    apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
+    apb_access();
+    meet(access_now && dut.u_track.ring_halted[3], "RESTART in the first halted clock");
+    $display("aim: B picked and A SLVERR at cycle %0d", cycle - 1);
+    apb_finish(r);
+
+    void'(okay_owed.pop_front());
+    auto_okay = 1'b1;
+    tick(60);
+    if (b_released_good != 0) fail("record B released as good");
+    if (b_released_bad != 1) fail($sformatf("record B released %0d times as an error, expected 1",
+                                            b_released_bad));
+    rd_check(vreg(3, RING_PROD), 32'hFFFF, 32'd0, "RING_PROD");
+    rd_check(vreg(3, VNO_STATUS), 32'h107, 32'h006, "BUS_ERROR and DROP set, RECORD and HALTED clear");
+    rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
+    rd_check(creg(3, DBD_EVT_RECORD), 32'hFFFF_FFFF, 32'd0, "records written");
+  endtask
+
   // RUN
   string test_name;
 
@@ -658,6 +701,7 @@ module tb_meet_out;
       "stop_at_burst_start": t_stop_at_burst_start();
       "record_at_unhalt": t_record_at_unhalt();
       "bus_error_at_record_start": t_bus_error_at_record_start();
+      "restart_after_error_at_pick": t_restart_after_error_at_pick();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
     end_case("tb_meet_out", test_name);
