@@ -310,3 +310,8 @@ A row whose test is not written yet says so and is also in the known-issues list
      - serious
      - Check 3 of the header validation also requires LAYERS other than 0 in the named directory entry, so such a header is the drop 'header mismatch' and writes no LLR.
      - ``unit hdr unloaded_code`` (MODCOD entries 1 and 4 name empty directory entries; fails without the fix with 42 errors); top-level ``code_not_loaded`` (a code loaded and cleared between superframes; fails with the check forced to pass, on a page held for the burst); the other ``unit hdr`` seeds and ``meet_hdr``
+   * - DR-60
+     - VNO 3 has record A sent and waiting for its response. Record B is popped from the queue to start in the clock of A's SLVERR, and RESTART is written in the next clock. A is released as 'bus error', and with the queue empty and B still in the record builder, HALTED cleared three clocks after the error. B then reached the tracker as good, was written and released over A's failed entry (RING_PROD 1, ``VNO_STATUS`` 0x207, one record written, run confirmed).
+     - serious
+     - The builder marks a record from its pop until its start reaches the tracker, and RESTART clears HALTED only when the VNO has no such record either, so B starts behind the halt and leaves as 'bus error'.
+     - ``unit meet_out restart_after_error_at_pick`` (fails without the fix on checker property ``a_clear_empty`` and on RING_PROD, ``VNO_STATUS`` and both counters); the other ``meet_out`` cases, every ``unit out`` and ``backend`` seed, the ``dbd_out`` formal tasks and the top-level bus error scenarios

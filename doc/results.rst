@@ -435,10 +435,10 @@ Checkers
 A read of the RTL against the checkers found assertions that restate the expression they check, so they can fail only when that expression itself is edited (a mutant can still trip them):
 
 * ``dbd_sch_sva``: ``a_dmp_priority``, ``a_dmp_req_stable`` (its antecedent never holds), ``a_grant_needs_req``, ``a_one_grant``, ``a_pop_nonempty``, ``a_pop_enabled``, ``a_push_enabled``, ``a_pops_apart`` and ``a_pop_positive``, since replaced (below).
-* ``dbd_out_sva``: ``a_len``, ``a_rec_ready``, and ``a_restart_clears`` with ``a_clear_asked``, which model the pending restart the way the RTL does.
-* ``dbd_ldpc_sva``: ``a_no_read_of_pending``, ``a_fetch_pop`` and ``a_check_port``.
+* ``dbd_out_sva``: ``a_len``, ``a_rec_ready``, and ``a_restart_clears`` with ``a_clear_asked``, which modelled the pending restart the way the RTL does, since replaced (below).
+* ``dbd_ldpc_sva``: ``a_no_read_of_pending``, ``a_fetch_pop`` and ``a_check_port``, since replaced (below).
 
-They should be replaced by checks against counts or scoreboards built from the ports, as ``a_wlast_beat`` already is, and that has been done for ``dbd_sch_sva`` only:
+They are replaced by checks against counts or scoreboards built from the ports, as ``a_wlast_beat`` already was. In ``dbd_sch_sva``:
 
 .. list-table::
    :header-rows: 1
@@ -493,7 +493,19 @@ Each new assertion failed on a copy of the RTL with a one-line fault, in ``sch c
 
 ``round_eligible`` without ``cfg_vno_en`` passed every sch and meet_sch test of that revision, because a disabled VNO's FIFO is flushed one codeword per clock before the scan comes to it.
 The case ``meet_sch no_dispatch_when_disabled`` now lets the scan reach a VNO whose flush still holds codewords, with the decoder just freed and then with ring room arriving with the disable, and it fails on that fault (bench check and ``a_dispatch_eligible``).
-The same read found the fault of DR-58 (Design review), which no checker covered.
+In ``dbd_out_sva`` and ``dbd_ldpc_sva`` the new checks are these:
+
+* ``a_burst_len`` (for ``a_len``) pairs each AW burst with its W beats and checks its length against the cut of the Output note: up to 16 beats, the end of the record and the next 4 KB boundary. The record length is 8 beats plus the payload bytes of its own metadata over 8, and a burst opens a new record unless it continues the last burst of its ID.
+* ``a_rec_ready`` reads ``out_rec_ready`` in every clock from the second after reset, not only with a request. The rule is a constant, so this check can still fail only when that flop is edited.
+* ``a_halt_on_error`` and ``a_halt_only_on_error`` check that HALTED rises in the clock after an error response of its ID and at no other time. ``a_clear_asked``, ``a_clear_empty`` and ``a_restart_clears`` check that it falls only after a RESTART written over APB while HALTED was set, only while the VNO holds no record by the request and release ports, and that it does fall once both hold.
+* ``a_write_of_read`` and ``a_no_read_of_pending`` score the posterior RAM ports. After the load, each write belongs to the oldest read not yet written back, and no read of its column falls between the two, the write clock included.
+* ``a_edge_order`` (for ``a_fetch_pop``) checks that each pass reads the columns of the code's edges in matrix RAM order, with the matrix taken from the writes the configuration port accepts.
+* ``a_check_reads`` (for ``a_check_port``) checks that each check RAM write of a layer finds exactly two reads of that layer since its last write.
+
+Each was shown to fail with a one-line fault on a copy of the RTL, run against an out, meet_out or ldpc unit test.
+The ldpc vectors lack the code of three edges per layer that the LDPC decoder note requires, so no unit test makes a replay meet the first read of a layer. We showed ``a_check_reads`` with that code added to the vectors of a copy.
+``a_clear_empty`` found the fault of DR-60 (Design review), now fixed.
+The first read found the fault of DR-58, which no checker covered.
 
 Formal limits
 -------------

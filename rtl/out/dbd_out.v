@@ -308,6 +308,7 @@ module dbd_out (
   wire [              DBD_VNO_W-1:0] accept_vno;
   wire [     DBD_NVNO*OUT_SLOTS-1:0] slot_valid;
   wire [               DBD_NVNO-1:0] queue_nonempty;
+  wire [               DBD_NVNO-1:0] start_pend;
   wire                               start_valid;
   wire [              DBD_VNO_W-1:0] start_vno;
   wire [             DBD_DESC_W-1:0] start_desc;
@@ -536,6 +537,7 @@ module dbd_out (
       .ring_halted    (ring_halted),
       .slot_valid     (slot_valid),
       .queue_nonempty (queue_nonempty),
+      .start_pend     (start_pend),
       .start_valid    (start_valid),
       .start_vno      (start_vno),
       .start_desc     (start_desc),
@@ -581,6 +583,7 @@ module dbd_out (
       .drop_ready    (drop_ready),
       .vno_restart   (vno_restart),
       .queue_nonempty(queue_nonempty),
+      .start_pend    (start_pend),
       .out_rel_valid (out_rel_valid),
       .out_rel_desc  (out_rel_desc),
       .out_rel_err   (out_rel_err),

@@ -40,6 +40,7 @@ module dbd_out_rec (
     ring_halted,
     slot_valid,
     queue_nonempty,
+    start_pend,
     start_valid,
     start_vno,
     start_desc,
@@ -111,6 +112,7 @@ module dbd_out_rec (
   input wire [DBD_NVNO*OUT_SLOTS-1:0] slot_valid;
   output wire [DBD_NVNO-1:0] queue_nonempty;
   // tracking
+  output reg [DBD_NVNO-1:0] start_pend;  // popped, start not yet at the tracker
   output reg start_valid;
   output reg [DBD_VNO_W-1:0] start_vno;
   output reg [DBD_DESC_W-1:0] start_desc;
@@ -470,6 +472,7 @@ module dbd_out_rec (
     if (!rst_n) begin
       bld_state   <= OUT_BLD_IDLE;
       writing     <= {DBD_NVNO{1'b0}};
+      start_pend  <= {DBD_NVNO{1'b0}};
       pick_next   <= {DBD_VNO_W{1'b0}};
       start_valid <= 1'b0;
       burst_valid <= 1'b0;
@@ -485,14 +488,16 @@ module dbd_out_rec (
           if (pick_take) begin
             pick_next <= pick_after;
             bld_state <= pick_start ? OUT_BLD_START1 : OUT_BLD_SETUP;
+            if (pick_start) start_pend[pick_vno[OUT_VNO_IW-1:0]] <= 1'b1;
           end
         end
         OUT_BLD_START1: bld_state <= OUT_BLD_START2;
         OUT_BLD_START2: bld_state <= OUT_BLD_START3;
         OUT_BLD_START3: begin
-          start_valid                      <= 1'b1;
-          writing[bld_vno[OUT_VNO_IW-1:0]] <= 1'b1;
-          bld_state                        <= OUT_BLD_SETUP;
+          start_valid                         <= 1'b1;
+          start_pend[bld_vno[OUT_VNO_IW-1:0]] <= 1'b0;
+          writing[bld_vno[OUT_VNO_IW-1:0]]    <= 1'b1;
+          bld_state                           <= OUT_BLD_SETUP;
         end
         OUT_BLD_SETUP: begin
           if (ring_halted[bld_vno[OUT_VNO_IW-1:0]]) begin

@@ -19,6 +19,7 @@ module dbd_out_track (
     drop_ready,
     vno_restart,
     queue_nonempty,
+    start_pend,
     out_rel_valid,
     out_rel_desc,
     out_rel_err,
@@ -58,6 +59,7 @@ module dbd_out_track (
   // restart
   input wire [DBD_NVNO-1:0] vno_restart;
   input wire [DBD_NVNO-1:0] queue_nonempty;
+  input wire [DBD_NVNO-1:0] start_pend;
   // release
   output reg out_rel_valid;
   output reg [DBD_DESC_W-1:0] out_rel_desc;
@@ -241,8 +243,11 @@ module dbd_out_track (
       halted_before <= ring_halted;
       for (i = 0; i < DBD_NVNO; i = i + 1) begin
         if (vno_restart[i] && halted_before[i] && ring_halted[i]) restart_pend[i] <= 1'b1;
+        // A record popped from the queue is in the builder until its start reaches the slots.
         if (ring_halted[i] && restart_pend[i] && (s_valid[i] == {OUT_SLOTS{1'b0}}) &&
-            !queue_nonempty[i] && !(drop_valid && (drop_vno == i[DBD_VNO_W-1:0]))) begin
+            !queue_nonempty[i] && !start_pend[i] &&
+            !(start_valid && (start_vno == i[DBD_VNO_W-1:0])) &&
+            !(drop_valid && (drop_vno == i[DBD_VNO_W-1:0]))) begin
           ring_halted[i]  <= 1'b0;
           restart_pend[i] <= 1'b0;
         end
