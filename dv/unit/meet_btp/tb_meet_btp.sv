@@ -36,6 +36,14 @@ module tb_meet_btp;
 
   dbd_btp dut (.*);
 
+  // CHECKS
+  int checks = 0;
+
+  task automatic check(input logic ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
+
   // WINDOWS SEEN
   typedef struct {
     int sfn;
@@ -60,16 +68,14 @@ module tb_meet_btp;
 
   task automatic expect_window(input int index, input int sfn, input int slot, input int start,
                                input int mcmask);
-    if (windows.size() <= index) begin
-      fail($sformatf("window %0d missing", index));
-      return;
-    end
-    if (windows[index].sfn != sfn || windows[index].slot != slot ||
-        windows[index].start != start || windows[index].mcmask != mcmask ||
-        windows[index].car != 2)
-      fail($sformatf("window %0d: sfn %0d slot %0d start %0d mask %02h car %0d, expected %0d %0d %0d %02h 2",
-                     index, windows[index].sfn, windows[index].slot, windows[index].start,
-                     windows[index].mcmask, windows[index].car, sfn, slot, start, mcmask));
+    check(windows.size() > index, $sformatf("window %0d missing", index));
+    if (windows.size() <= index) return;
+    check(windows[index].sfn == sfn && windows[index].slot == slot &&
+          windows[index].start == start && windows[index].mcmask == mcmask &&
+          windows[index].car == 2,
+          $sformatf("window %0d: sfn %0d slot %0d start %0d mask %02h car %0d, expected %0d %0d %0d %02h 2",
+                    index, windows[index].sfn, windows[index].slot, windows[index].start,
+                    windows[index].mcmask, windows[index].car, sfn, slot, start, mcmask));
   endtask
 
   // CONFIGURATION BUS
@@ -102,7 +108,7 @@ module tb_meet_btp;
     cfg_begin(1'b1, addr, data);
     tick();
     cfg_end(err, r);
-    if (err != exp_err) fail($sformatf("write %04h: error %0d, expected %0d", addr, err, exp_err));
+    check(err == exp_err, $sformatf("write %04h: error %0d, expected %0d", addr, err, exp_err));
   endtask
 
   task automatic cfg_check(input logic [13:0] addr, input logic [31:0] exp);
@@ -111,7 +117,7 @@ module tb_meet_btp;
     cfg_begin(1'b0, addr, 32'd0);
     tick();
     cfg_end(err, r);
-    if (err || r !== exp) fail($sformatf("read %04h = %08h (error %0d), expected %08h", addr, r, err, exp));
+    check(!err && r === exp, $sformatf("read %04h = %08h (error %0d), expected %08h", addr, r, err, exp));
   endtask
 
   localparam logic [13:0] REGS = 14'h1000;
@@ -178,13 +184,14 @@ module tb_meet_btp;
   endtask
 
   task automatic scan_read_held(input string what);
+    logic met;
     #1;
-    if (!(cfg_btp_valid && dut.load_req && !load_req_before && dut.load_vno == 3'd1))
-      fail({what, " and scan read: the requests missed their clock"});
-    else if (dut.load_gnt) fail({what, " and scan read: the load was granted in the clock of the access"});
+    met = cfg_btp_valid && dut.load_req && !load_req_before && dut.load_vno == 3'd1;
+    check(met, {what, " and scan read: the requests missed their clock"});
+    if (met) check(!dut.load_gnt, {what, " and scan read: the load was granted in the clock of the access"});
     tick();
-    if (!(dut.load_req && dut.load_gnt && dut.load_vno == 3'd1))
-      fail({what, " and scan read: the load was not granted in the next clock"});
+    check(dut.load_req && dut.load_gnt && dut.load_vno == 3'd1,
+          {what, " and scan read: the load was not granted in the next clock"});
   endtask
 
   // CASES
@@ -206,13 +213,13 @@ module tb_meet_btp;
     end
     cfg_begin(1'b1, 14'(2 * 8 + 1), entry_high(64, 8'h80));
     #1;
-    if (!(dut.cfg_ram_write && dut.load_req && dut.load_vno == 3'd1))
-      fail("shadow entry write and scan read: the requests missed their clock");
+    check(dut.cfg_ram_write && dut.load_req && dut.load_vno == 3'd1,
+          "shadow entry write and scan read: the requests missed their clock");
     scan_read_held("shadow entry write");
     cfg_end(err, r);
-    if (err) fail("shadow entry write refused");
+    check(!err, "shadow entry write refused");
     tick(300);
-    if (windows.size() != 3) fail($sformatf("%0d windows, expected 3", windows.size()));
+    check(windows.size() == 3, $sformatf("%0d windows, expected 3", windows.size()));
     for (int n = 0; n < 3; n++) expect_window(n, 1, n, starts[n], masks[n]);
     cfg_check(14'(2 * 8), entry_low(300, 64));
     cfg_check(14'(2 * 8 + 1), entry_high(64, 8'h80));
@@ -232,10 +239,10 @@ module tb_meet_btp;
     cfg_begin(1'b0, 14'(2 * 12 + 1), 32'd0);
     scan_read_held("plan read");
     cfg_end(err, r);
-    if (err || r !== entry_high(64, masks[0]))
-      fail($sformatf("plan read at the scan read = %08h (error %0d), expected %08h", r, err, entry_high(64, masks[0])));
+    check(!err && r === entry_high(64, masks[0]),
+          $sformatf("plan read at the scan read = %08h (error %0d), expected %08h", r, err, entry_high(64, masks[0])));
     tick(300);
-    if (windows.size() != 3) fail($sformatf("%0d windows, expected 3", windows.size()));
+    check(windows.size() == 3, $sformatf("%0d windows, expected 3", windows.size()));
     for (int n = 0; n < 3; n++) expect_window(n, 1, n, starts[n], masks[n]);
   endtask
 
@@ -255,9 +262,9 @@ module tb_meet_btp;
     cfg_begin(1'b1, 14'(2 * 12 + 1), entry_high(64, 8'h80));
     scan_read_held("refused entry write");
     cfg_end(err, r);
-    if (!err) fail("upper word write to the active bank at the scan read not refused");
+    check(err, "upper word write to the active bank at the scan read not refused");
     tick(300);
-    if (windows.size() != 3) fail($sformatf("%0d windows, expected 3", windows.size()));
+    check(windows.size() == 3, $sformatf("%0d windows, expected 3", windows.size()));
     for (int n = 0; n < 3; n++) expect_window(n, 1, n, starts[n], masks[n]);
     cfg_check(14'(2 * 12), entry_low(starts[0], 64));
     cfg_check(14'(2 * 12 + 1), entry_high(64, masks[0]));
@@ -277,7 +284,7 @@ module tb_meet_btp;
     write_entry(8, 60, 8'h10);
     cfg_wr(vreg(1, COUNT0), 32'd1);
     tick(100);
-    if (windows.size() != 1) fail($sformatf("%0d windows before the second strobe, expected 1", windows.size()));
+    check(windows.size() == 1, $sformatf("%0d windows before the second strobe, expected 1", windows.size()));
 
     // the head of superframe 1 is due at once after the next strobe
     strobe(2);
@@ -290,19 +297,18 @@ module tb_meet_btp;
     end
     cfg_begin(1'b1, vreg(1, CTRL), 32'd1);
     #1;
-    if (!(dut.cfg_reg_write && dut.u_scan.issue_pick == 3'd1 &&
-          dut.u_scan.scan_index[1] == 2))
-      fail("swap request and last old entry: the requests missed their clock");
+    check(dut.cfg_reg_write && dut.u_scan.issue_pick == 3'd1 && dut.u_scan.scan_index[1] == 2,
+          "swap request and last old entry: the requests missed their clock");
     tick();
     cfg_end(err, r);
-    if (err) fail("swap request refused");
+    check(!err, "swap request refused");
     cfg_check(vreg(1, CTRL), 32'd1);
     tick(100);
     cfg_check(vreg(1, STATUS), 32'h7);
     strobe(3);
     tick(100);
     cfg_check(vreg(1, STATUS), 32'h0);
-    if (windows.size() != 5) fail($sformatf("%0d windows, expected 5", windows.size()));
+    check(windows.size() == 5, $sformatf("%0d windows, expected 5", windows.size()));
     expect_window(0, 1, 0, 50, 8'h01);
     expect_window(1, 1, 1, 1_000_000, 8'h02);
     expect_window(2, 2, 0, 50, 8'h01);
@@ -328,13 +334,13 @@ module tb_meet_btp;
     ddc_sfn = 2'd2;
     cfg_begin(1'b1, 14'(2 * 8 + 1), entry_high(64, 8'h40));
     #1;
-    if (!(dut.cfg_ram_write && dut.u_scan.swap_req[1])) fail("entry write and swap strobe: the requests missed their clock");
+    check(dut.cfg_ram_write && dut.u_scan.swap_req[1], "entry write and swap strobe: the requests missed their clock");
     tick();
     ddc_sf_pulse = 1'b0;
     cfg_end(err, r);
-    if (err) fail("shadow entry write in the strobe clock refused");
+    check(!err, "shadow entry write in the strobe clock refused");
     tick(200);
-    if (windows.size() != 2) fail($sformatf("%0d windows, expected 2", windows.size()));
+    check(windows.size() == 2, $sformatf("%0d windows, expected 2", windows.size()));
     expect_window(0, 1, 0, 50, 8'h01);
     expect_window(1, 2, 0, 90, 8'h40);
   endtask
@@ -345,7 +351,7 @@ module tb_meet_btp;
     cfg_begin(1'b0, vreg(v, STATUS), 32'd0);
     tick();
     cfg_end(err, r);
-    if (err || r[0] !== active) fail($sformatf("PLAN_STATUS.ACTIVE of VNO %0d = %0d, expected %0d", v, r[0], active));
+    check(!err && r[0] === active, $sformatf("PLAN_STATUS.ACTIVE of VNO %0d = %0d, expected %0d", v, r[0], active));
   endtask
 
   // A swap write aimed at a strobe, with its first cfg_btp_valid clock given by lag (0 is the strobe clock).
@@ -360,7 +366,7 @@ module tb_meet_btp;
     if (lag == 1) cfg_begin(1'b1, vreg(1, CTRL), swap);
     if (lag == 1) tick();
     cfg_end(err, r);
-    if (err) fail($sformatf("swap write %0d at strobe %0d refused", swap, sfn));
+    check(!err, $sformatf("swap write %0d at strobe %0d refused", swap, sfn));
   endtask
 
   task automatic t_swap_at_strobe();
@@ -396,7 +402,7 @@ module tb_meet_btp;
     status_check(1, 1'b1);
     tick(100);
 
-    if (windows.size() != 5) fail($sformatf("%0d windows, expected 5", windows.size()));
+    check(windows.size() == 5, $sformatf("%0d windows, expected 5", windows.size()));
     expect_window(0, 1, 0, 50, 8'h01);
     expect_window(1, 2, 0, 60, 8'h10);
     expect_window(2, 3, 0, 60, 8'h10);
@@ -431,6 +437,7 @@ module tb_meet_btp;
       "swap_at_strobe": t_swap_at_strobe();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
+    $display("%0d checks", checks);
     end_case("tb_meet_btp", test_name);
   end
 

@@ -25,6 +25,14 @@ module tb_meet_out;
 
   always @(posedge clk) awvalid_last <= m_axi_awvalid;
 
+  // CHECKS
+  int checks = 0;
+
+  task automatic check(input logic ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
+
   // APB MASTER
   // A write takes effect at the end of the first clock of its access phase.
   task automatic apb_setup(input bit write, input logic [19:0] addr, input logic [31:0] data);
@@ -48,8 +56,8 @@ module tb_meet_out;
   // Ends in the clock after the answer.
   task automatic apb_finish(output logic [31:0] rdata);
     tick();
-    if (!pready) fail("region 0 access did not answer in its second access clock");
-    if (pslverr) fail($sformatf("PSLVERR on %05h", paddr));
+    check(pready, "region 0 access did not answer in its second access clock");
+    check(!pslverr, $sformatf("PSLVERR on %05h", paddr));
     rdata = prdata;
     irq_at_answer = irq;
     tick();
@@ -74,12 +82,12 @@ module tb_meet_out;
                           input string what);
     logic [31:0] r;
     rd(addr, r);
-    if ((r & mask) !== exp) fail($sformatf("%s: read %05h = %08h, expected %08h under %08h",
-                                           what, addr, r, exp, mask));
+    check((r & mask) === exp, $sformatf("%s: read %05h = %08h, expected %08h under %08h",
+                                         what, addr, r, exp, mask));
   endtask
 
   task automatic meet(input bit hit, input string what);
-    if (!hit) fail($sformatf("%s: the request missed its clock", what));
+    check(hit, $sformatf("%s: the request missed its clock", what));
   endtask
 
   function automatic logic [19:0] vreg(input int v, input int ofs);
@@ -186,7 +194,7 @@ module tb_meet_out;
 
   // Presents one response in the current clock and removes it after the clock.
   task automatic respond(input int v, input logic [1:0] resp);
-    if (!m_axi_bready) fail("BREADY low outside reset");
+    check(m_axi_bready, "BREADY low outside reset");
     m_axi_bvalid = 1'b1;
     m_axi_bid = v[2:0];
     m_axi_bresp = resp;
@@ -243,7 +251,7 @@ module tb_meet_out;
     meet(dut.u_stats.evt0_valid && access_now, "counter read at its increment");
     apb_finish(r);
     tick();
-    if (r !== 32'd3) fail($sformatf("read at the increment gave %0d, expected 3", r));
+    check(r === 32'd3, $sformatf("read at the increment gave %0d, expected 3", r));
     rd_check(creg(2, DBD_EVT_NO_DETECT), 32'hFFFF_FFFF, 32'd4, "next read");
   endtask
 
@@ -319,10 +327,10 @@ module tb_meet_out;
     apb_access();
     meet(dut.u_regs.set_drop[6] && access_now, "mask write at the set");
     apb_finish(r);
-    if (irq_at_answer[6]) fail("irq in the first clock after the mask and status change");
-    if (!irq[6]) fail("irq not raised in the second clock after the mask and status change");
+    check(!irq_at_answer[6], "irq in the first clock after the mask and status change");
+    check(irq[6], "irq not raised in the second clock after the mask and status change");
     tick(3);
-    if (!irq[6]) fail("irq fell");
+    check(irq[6], "irq fell");
   endtask
 
   task automatic t_cons_at_prod();
@@ -330,7 +338,7 @@ module tb_meet_out;
     ring_setup(1, 0);
     reserve(1);
     tick(2);
-    if (out_ring_avail[1]) fail("one-entry ring still available after its reservation");
+    check(!out_ring_avail[1], "one-entry ring still available after its reservation");
     send_record(1);
     wait_bursts(1, 1);
     respond(1, 2'b00);
@@ -342,10 +350,10 @@ module tb_meet_out;
     tick();
     rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
     rd_check(vreg(1, RING_CONS), 32'hFFFF, 32'd1, "RING_CONS");
-    if (!out_ring_avail[1]) fail("entry freed by the consumer write not available");
+    check(out_ring_avail[1], "entry freed by the consumer write not available");
     reserve(1);
     tick(2);
-    if (out_ring_avail[1]) fail("ring available after the entry was reserved again");
+    check(!out_ring_avail[1], "ring available after the entry was reserved again");
   endtask
 
   task automatic t_cons_at_reservation();
@@ -357,7 +365,7 @@ module tb_meet_out;
     respond(1, 2'b00);
     tick(8);
     rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
-    if (!out_ring_avail[1]) fail("two-entry ring with one record not available");
+    check(out_ring_avail[1], "two-entry ring with one record not available");
 
     apb_setup(1'b1, vreg(1, RING_CONS), 32'd1);
     apb_access();
@@ -371,10 +379,10 @@ module tb_meet_out;
     join_none
     meet(access_now && sch_resv_valid, "RING_CONS write at a reservation");
     apb_finish(r);
-    if (!out_ring_avail[1]) fail("ring full after one reservation and the consumer write");
+    check(out_ring_avail[1], "ring full after one reservation and the consumer write");
     reserve(1);
     tick(2);
-    if (out_ring_avail[1]) fail("ring available with both entries reserved");
+    check(!out_ring_avail[1], "ring available with both entries reserved");
   endtask
 
   // Starts a record of VNO 3 with no response yet and returns when its burst has been sent.
@@ -458,7 +466,7 @@ module tb_meet_out;
     meet(release_now && release_ok && access_now, "disable at the release");
     apb_finish(r);
     tick(4);
-    if (out_ring_avail[1]) fail("disabled VNO still takes reservations");
+    check(!out_ring_avail[1], "disabled VNO still takes reservations");
     rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
     rd_check(vreg(1, VNO_STATUS), 32'h107, 32'h001, "RECORD set, no error, not halted");
     rd_check(creg(1, DBD_EVT_RECORD), 32'hFFFF_FFFF, 32'd1, "records written");
@@ -477,11 +485,11 @@ module tb_meet_out;
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd1, "bus error drops");
     wr(vreg(3, VNO_CTRL), 32'h1);
     tick(4);
-    if (out_ring_avail[3]) fail("halted ring available after the enable alone");
+    check(!out_ring_avail[3], "halted ring available after the enable alone");
     wr(vreg(3, VNO_CTRL), 32'h3);
     tick(6);
     rd_check(vreg(3, VNO_STATUS), 32'h100, 32'h000, "HALTED after RESTART");
-    if (!out_ring_avail[3]) fail("ring not available after RESTART");
+    check(out_ring_avail[3], "ring not available after RESTART");
   endtask
 
   task automatic t_stop_at_burst_start();
@@ -510,17 +518,17 @@ module tb_meet_out;
     apb_finish(r);
     aw_at_stop = aw_total;
     tick(2);
-    if (!m_axi_awvalid) fail("AWVALID withdrawn after AXI_STOP");
+    check(m_axi_awvalid, "AWVALID withdrawn after AXI_STOP");
     hold_aw = 1'b0;
     auto_okay = 1'b1;
     tick(120);
-    if (aw_seen[0] != 1) fail($sformatf("the burst started at AXI_STOP was sent %0d times", aw_seen[0]));
-    if (beats_total != 8 * aw_total) fail($sformatf("%0d beats for %0d bursts", beats_total, aw_total));
-    if (aw_seen[2] != 0) fail("a record not yet begun was started under AXI_STOP");
+    check(aw_seen[0] == 1, $sformatf("the burst started at AXI_STOP was sent %0d times", aw_seen[0]));
+    check(beats_total == 8 * aw_total, $sformatf("%0d beats for %0d bursts", beats_total, aw_total));
+    check(aw_seen[2] == 0, "a record not yet begun was started under AXI_STOP");
     rd_check(STATUS, 32'h1, 32'h1, "AXI_IDLE under AXI_STOP");
     wr(CTRL, 32'h0);
     tick(60);
-    if (aw_seen[2] != 1) fail("record held by AXI_STOP not sent after the clear");
+    check(aw_seen[2] == 1, "record held by AXI_STOP not sent after the clear");
   endtask
 
   task automatic t_record_at_unhalt();
@@ -544,7 +552,7 @@ module tb_meet_out;
       end
     end
     send_record(3);
-    if (dut.u_track.ring_halted[3]) fail("HALTED did not clear in the record's clock");
+    check(!dut.u_track.ring_halted[3], "HALTED did not clear in the record's clock");
     auto_okay = 1'b1;
     wait_bursts(3, 2);
     tick(10);
@@ -584,7 +592,7 @@ module tb_meet_out;
         return;
       end
     end
-    if (aw_seen[3] != 1) fail($sformatf("A sent %0d bursts before B's start, expected 1", aw_seen[3]));
+    check(aw_seen[3] == 1, $sformatf("A sent %0d bursts before B's start, expected 1", aw_seen[3]));
     respond(3, 2'b10);
     meet(dut.u_track.start_valid && dut.u_track.start_vno == 3'd3 &&
          dut.u_track.start_desc == b_desc[6:0] && dut.u_track.s_valid[3] == 2'b01 &&
@@ -597,9 +605,9 @@ module tb_meet_out;
     void'(okay_owed.pop_front());
     auto_okay = 1'b1;
     tick(60);
-    if (b_released_good != 0) fail("record B released as good");
-    if (b_released_bad != 1) fail($sformatf("record B released %0d times as an error, expected 1",
-                                            b_released_bad));
+    check(b_released_good == 0, "record B released as good");
+    check(b_released_bad == 1, $sformatf("record B released %0d times as an error, expected 1",
+                                          b_released_bad));
     rd_check(vreg(3, RING_PROD), 32'hFFFF, 32'd0, "RING_PROD");
     rd_check(vreg(3, VNO_STATUS), 32'h103, 32'h102, "HALTED and BUS_ERROR set, RECORD clear");
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
@@ -660,6 +668,7 @@ module tb_meet_out;
       "bus_error_at_record_start": t_bus_error_at_record_start();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
+    $display("%0d checks", checks);
     end_case("tb_meet_out", test_name);
   end
 
