@@ -17,7 +17,14 @@ module dbd_btp_sva (
     input logic        load_req,
     input logic        load_gnt,
     input logic [ 2:0] load_vno,
-    input logic        due_valid
+    input logic        due_valid,
+    // read by meet_btp only
+    input logic        cfg_ram_write,
+    input logic        cfg_reg_write,
+    input logic        issue_any,
+    input logic [ 2:0] issue_pick,
+    input logic [87:0] scan_index,
+    input logic [ 7:0] swap_req
 );
 
   default clocking cb @(posedge clk);
@@ -91,5 +98,20 @@ bind dbd_btp dbd_btp_sva u_btp_sva (
     .load_req     (load_req),
     .load_gnt     (load_gnt),
     .load_vno     (load_vno),
-    .due_valid    (due_valid)
+    .due_valid    (due_valid),
+    .cfg_ram_write(cfg_ram_write),
+    .cfg_reg_write(cfg_reg_write),
+    .issue_any    (u_scan.issue_any),
+    .issue_pick   (u_scan.issue_pick),
+    .scan_index   ({
+      u_scan.scan_index[7],
+      u_scan.scan_index[6],
+      u_scan.scan_index[5],
+      u_scan.scan_index[4],
+      u_scan.scan_index[3],
+      u_scan.scan_index[2],
+      u_scan.scan_index[1],
+      u_scan.scan_index[0]
+    }),
+    .swap_req     (u_scan.swap_req)
 );

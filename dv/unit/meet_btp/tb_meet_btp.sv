@@ -34,6 +34,7 @@ module tb_meet_btp;
   logic btp_ooo_valid;
   logic [2:0] btp_ooo_vno;
 
+  // Internal signals are read at the ports of the bound checker, so only its bind names them.
   dbd_btp dut (.*);
 
   // CHECKS
@@ -168,12 +169,12 @@ module tb_meet_btp;
   // Called in the clock of the scan's first load after the strobe, with an access presented in it. The
   // access takes the RAM port, so the load must be granted in the next clock and not in this one.
   logic load_req_before;
-  always @(posedge clk) load_req_before <= dut.load_req;
+  always @(posedge clk) load_req_before <= dut.u_btp_sva.load_req;
 
   task automatic wait_scan_read(output bit found);
     int guard = 0;
     found = 1'b0;
-    while (!dut.load_req) begin
+    while (!dut.u_btp_sva.load_req) begin
       tick();
       if (++guard > 200) begin
         fail("the scan never reads the plan");
@@ -186,11 +187,13 @@ module tb_meet_btp;
   task automatic scan_read_held(input string what);
     logic met;
     #1;
-    met = cfg_btp_valid && dut.load_req && !load_req_before && dut.load_vno == 3'd1;
+    met = cfg_btp_valid && dut.u_btp_sva.load_req && !load_req_before &&
+          dut.u_btp_sva.load_vno == 3'd1;
     check(met, {what, " and scan read: the requests missed their clock"});
-    if (met) check(!dut.load_gnt, {what, " and scan read: the load was granted in the clock of the access"});
+    if (met)
+      check(!dut.u_btp_sva.load_gnt, {what, " and scan read: the load was granted in the clock of the access"});
     tick();
-    check(dut.load_req && dut.load_gnt && dut.load_vno == 3'd1,
+    check(dut.u_btp_sva.load_req && dut.u_btp_sva.load_gnt && dut.u_btp_sva.load_vno == 3'd1,
           {what, " and scan read: the load was not granted in the next clock"});
   endtask
 
@@ -204,7 +207,7 @@ module tb_meet_btp;
     plan_setup(3, starts, masks);
     strobe(1);
     cfg_wr(14'(2 * 8), entry_low(300, 64));
-    while (!dut.load_req) begin
+    while (!dut.u_btp_sva.load_req) begin
       tick();
       if (++guard > 200) begin
         fail("the scan never reads the plan");
@@ -213,7 +216,7 @@ module tb_meet_btp;
     end
     cfg_begin(1'b1, 14'(2 * 8 + 1), entry_high(64, 8'h80));
     #1;
-    check(dut.cfg_ram_write && dut.load_req && dut.load_vno == 3'd1,
+    check(dut.u_btp_sva.cfg_ram_write && dut.u_btp_sva.load_req && dut.u_btp_sva.load_vno == 3'd1,
           "shadow entry write and scan read: the requests missed their clock");
     scan_read_held("shadow entry write");
     cfg_end(err, r);
@@ -288,7 +291,7 @@ module tb_meet_btp;
 
     // the head of superframe 1 is due at once after the next strobe
     strobe(2);
-    while (!dut.u_scan.issue_any) begin
+    while (!dut.u_btp_sva.issue_any) begin
       tick();
       if (++guard > 20) begin
         fail("last entry of superframe 1 not issued after the strobe");
@@ -297,7 +300,8 @@ module tb_meet_btp;
     end
     cfg_begin(1'b1, vreg(1, CTRL), 32'd1);
     #1;
-    check(dut.cfg_reg_write && dut.u_scan.issue_pick == 3'd1 && dut.u_scan.scan_index[1] == 2,
+    check(dut.u_btp_sva.cfg_reg_write && dut.u_btp_sva.issue_pick == 3'd1 &&
+          dut.u_btp_sva.scan_index[1*11+:11] == 2,
           "swap request and last old entry: the requests missed their clock");
     tick();
     cfg_end(err, r);
@@ -334,7 +338,8 @@ module tb_meet_btp;
     ddc_sfn = 2'd2;
     cfg_begin(1'b1, 14'(2 * 8 + 1), entry_high(64, 8'h40));
     #1;
-    check(dut.cfg_ram_write && dut.u_scan.swap_req[1], "entry write and swap strobe: the requests missed their clock");
+    check(dut.u_btp_sva.cfg_ram_write && dut.u_btp_sva.swap_req[1],
+          "entry write and swap strobe: the requests missed their clock");
     tick();
     ddc_sf_pulse = 1'b0;
     cfg_end(err, r);

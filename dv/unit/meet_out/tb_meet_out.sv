@@ -15,12 +15,13 @@ module tb_meet_out;
 
   dbd_out dut (.*);
 
-  // Probes used only to place a request in the clock of an internal event.
-  wire release_next = dut.u_track.rel_any;
-  wire release_now = dut.u_track.rel_evt_valid;
-  wire release_ok = dut.u_track.rel_evt_ok;
-  wire access_now = dut.u_regs.reg_access;
-  wire aw_load_now = dut.u_axi.aw_load;
+  // Internal events are read at the ports of the bound probe, so only its bind names them. They
+  // are used only to place a request in the clock of an event.
+  wire release_next = dut.u_out_probe.rel_any;
+  wire release_now = dut.u_out_probe.rel_evt_valid;
+  wire release_ok = dut.u_out_probe.rel_evt_ok;
+  wire access_now = dut.u_out_probe.reg_access;
+  wire aw_load_now = dut.u_out_probe.aw_load;
   logic awvalid_last = 1'b0;
 
   always @(posedge clk) awvalid_last <= m_axi_awvalid;
@@ -248,7 +249,7 @@ module tb_meet_out;
     apb_setup(1'b0, creg(2, DBD_EVT_NO_DETECT), 32'd0);
     apb_access();
     det_evt0_valid = 1'b0;
-    meet(dut.u_stats.evt0_valid && access_now, "counter read at its increment");
+    meet(dut.u_out_probe.evt0_valid && access_now, "counter read at its increment");
     apb_finish(r);
     tick();
     check(r === 32'd3, $sformatf("read at the increment gave %0d, expected 3", r));
@@ -311,7 +312,7 @@ module tb_meet_out;
     tick();
     apb_setup(1'b1, vreg(4, VNO_STATUS), 32'h4);
     apb_access();
-    meet(dut.u_regs.set_drop[4] && access_now, "W1C at the set");
+    meet(dut.u_out_probe.set_drop[4] && access_now, "W1C at the set");
     apb_finish(r);
     tick();
     rd_check(vreg(4, VNO_STATUS), 32'h7, 32'h4, "DROP after a clear that met a set");
@@ -325,7 +326,7 @@ module tb_meet_out;
     tick();
     apb_setup(1'b1, vreg(6, VNO_IRQ_MASK), 32'h4);
     apb_access();
-    meet(dut.u_regs.set_drop[6] && access_now, "mask write at the set");
+    meet(dut.u_out_probe.set_drop[6] && access_now, "mask write at the set");
     apb_finish(r);
     check(!irq_at_answer[6], "irq in the first clock after the mask and status change");
     check(irq[6], "irq not raised in the second clock after the mask and status change");
@@ -420,7 +421,7 @@ module tb_meet_out;
     apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
     apb_access();
     respond(3, 2'b10);
-    meet(dut.u_track.ring_halted[3] && access_now && m_axi_bvalid, "RESTART at an error response");
+    meet(dut.u_out_probe.ring_halted[3] && access_now && m_axi_bvalid, "RESTART at an error response");
     apb_finish(r);
     drain_and_check_halted(1'b0, "RESTART in the clock of a later error response");
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
@@ -433,7 +434,7 @@ module tb_meet_out;
     tick(6);
     apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
     apb_access();
-    meet(dut.u_track.ring_halted[3] && access_now, "RESTART of a halted ring");
+    meet(dut.u_out_probe.ring_halted[3] && access_now, "RESTART of a halted ring");
     apb_finish(r);
     tick(2);
     respond(3, 2'b10);
@@ -447,7 +448,7 @@ module tb_meet_out;
     apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
     apb_access();
     respond(3, 2'b10);
-    meet(!dut.u_track.ring_halted[3] && access_now && m_axi_bvalid,
+    meet(!dut.u_out_probe.ring_halted[3] && access_now && m_axi_bvalid,
          "RESTART at the halting error response");
     apb_finish(r);
     drain_and_check_halted(1'b1, "RESTART in the clock of the error that halts the ring");
@@ -543,8 +544,8 @@ module tb_meet_out;
     wr(vreg(3, VNO_CTRL), 32'h3);
 
     // the record arrives in the clock in which HALTED clears
-    while (!(dut.u_track.ring_halted[3] && dut.u_track.restart_pend[3] &&
-             dut.u_track.s_valid[3] == 2'b00 && !dut.queue_nonempty[3])) begin
+    while (!(dut.u_out_probe.ring_halted[3] && dut.u_out_probe.restart_pend[3] &&
+             dut.u_out_probe.s_valid[3*2+:2] == 2'b00 && !dut.u_out_probe.queue_nonempty[3])) begin
       tick();
       if (++guard > 50) begin
         fail("HALTED never clears");
@@ -552,7 +553,7 @@ module tb_meet_out;
       end
     end
     send_record(3);
-    check(!dut.u_track.ring_halted[3], "HALTED did not clear in the record's clock");
+    check(!dut.u_out_probe.ring_halted[3], "HALTED did not clear in the record's clock");
     auto_okay = 1'b1;
     wait_bursts(3, 2);
     tick(10);
@@ -584,8 +585,8 @@ module tb_meet_out;
     b_desc = next_desc;
     send_record(3);
 
-    while (!(dut.u_track.start_valid && dut.u_track.start_vno == 3'd3 &&
-             dut.u_track.start_desc == b_desc[6:0])) begin
+    while (!(dut.u_out_probe.start_valid && dut.u_out_probe.start_vno == 3'd3 &&
+             dut.u_out_probe.start_desc == b_desc[6:0])) begin
       tick();
       if (++guard > 200) begin
         fail("record B never started");
@@ -594,10 +595,10 @@ module tb_meet_out;
     end
     check(aw_seen[3] == 1, $sformatf("A sent %0d bursts before B's start, expected 1", aw_seen[3]));
     respond(3, 2'b10);
-    meet(dut.u_track.start_valid && dut.u_track.start_vno == 3'd3 &&
-         dut.u_track.start_desc == b_desc[6:0] && dut.u_track.s_valid[3] == 2'b01 &&
-         dut.u_track.s_all[3][0] && dut.u_track.s0_wait[3] == 1 &&
-         dut.u_track.resp_valid && dut.u_track.resp_err && dut.u_track.resp_vno == 3'd3,
+    meet(dut.u_out_probe.start_valid && dut.u_out_probe.start_vno == 3'd3 &&
+         dut.u_out_probe.start_desc == b_desc[6:0] && dut.u_out_probe.s_valid[3*2+:2] == 2'b01 &&
+         dut.u_out_probe.s_all[3*2] && dut.u_out_probe.s0_wait[3*4+:4] == 1 &&
+         dut.u_out_probe.resp_valid && dut.u_out_probe.resp_err && dut.u_out_probe.resp_vno == 3'd3,
          "SLVERR for A in the clock of B's start");
     $display("aim: B start and A SLVERR at cycle %0d", cycle);
 
