@@ -15,15 +15,24 @@ module tb_meet_out;
 
   dbd_out dut (.*);
 
-  // Probes used only to place a request in the clock of an internal event.
-  wire release_next = dut.u_track.rel_any;
-  wire release_now = dut.u_track.rel_evt_valid;
-  wire release_ok = dut.u_track.rel_evt_ok;
-  wire access_now = dut.u_regs.reg_access;
-  wire aw_load_now = dut.u_axi.aw_load;
+  // Internal events are read at the ports of the bound probe, so only its bind names them. They
+  // are used only to place a request in the clock of an event.
+  wire release_next = dut.u_out_probe.rel_any;
+  wire release_now = dut.u_out_probe.rel_evt_valid;
+  wire release_ok = dut.u_out_probe.rel_evt_ok;
+  wire access_now = dut.u_out_probe.reg_access;
+  wire aw_load_now = dut.u_out_probe.aw_load;
   logic awvalid_last = 1'b0;
 
   always @(posedge clk) awvalid_last <= m_axi_awvalid;
+
+  // CHECKS
+  int checks = 0;
+
+  task automatic check(input logic ok, input string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
 
   // APB MASTER
   // A write takes effect at the end of the first clock of its access phase.
@@ -48,8 +57,8 @@ module tb_meet_out;
   // Ends in the clock after the answer.
   task automatic apb_finish(output logic [31:0] rdata);
     tick();
-    if (!pready) fail("region 0 access did not answer in its second access clock");
-    if (pslverr) fail($sformatf("PSLVERR on %05h", paddr));
+    check(pready, "region 0 access did not answer in its second access clock");
+    check(!pslverr, $sformatf("PSLVERR on %05h", paddr));
     rdata = prdata;
     irq_at_answer = irq;
     tick();
@@ -74,12 +83,12 @@ module tb_meet_out;
                           input string what);
     logic [31:0] r;
     rd(addr, r);
-    if ((r & mask) !== exp) fail($sformatf("%s: read %05h = %08h, expected %08h under %08h",
-                                           what, addr, r, exp, mask));
+    check((r & mask) === exp, $sformatf("%s: read %05h = %08h, expected %08h under %08h",
+                                         what, addr, r, exp, mask));
   endtask
 
   task automatic meet(input bit hit, input string what);
-    if (!hit) fail($sformatf("%s: the request missed its clock", what));
+    check(hit, $sformatf("%s: the request missed its clock", what));
   endtask
 
   function automatic logic [19:0] vreg(input int v, input int ofs);
@@ -186,7 +195,7 @@ module tb_meet_out;
 
   // Presents one response in the current clock and removes it after the clock.
   task automatic respond(input int v, input logic [1:0] resp);
-    if (!m_axi_bready) fail("BREADY low outside reset");
+    check(m_axi_bready, "BREADY low outside reset");
     m_axi_bvalid = 1'b1;
     m_axi_bid = v[2:0];
     m_axi_bresp = resp;
@@ -240,10 +249,10 @@ module tb_meet_out;
     apb_setup(1'b0, creg(2, DBD_EVT_NO_DETECT), 32'd0);
     apb_access();
     det_evt0_valid = 1'b0;
-    meet(dut.u_stats.evt0_valid && access_now, "counter read at its increment");
+    meet(dut.u_out_probe.evt0_valid && access_now, "counter read at its increment");
     apb_finish(r);
     tick();
-    if (r !== 32'd3) fail($sformatf("read at the increment gave %0d, expected 3", r));
+    check(r === 32'd3, $sformatf("read at the increment gave %0d, expected 3", r));
     rd_check(creg(2, DBD_EVT_NO_DETECT), 32'hFFFF_FFFF, 32'd4, "next read");
   endtask
 
@@ -303,7 +312,7 @@ module tb_meet_out;
     tick();
     apb_setup(1'b1, vreg(4, VNO_STATUS), 32'h4);
     apb_access();
-    meet(dut.u_regs.set_drop[4] && access_now, "W1C at the set");
+    meet(dut.u_out_probe.set_drop[4] && access_now, "W1C at the set");
     apb_finish(r);
     tick();
     rd_check(vreg(4, VNO_STATUS), 32'h7, 32'h4, "DROP after a clear that met a set");
@@ -317,12 +326,12 @@ module tb_meet_out;
     tick();
     apb_setup(1'b1, vreg(6, VNO_IRQ_MASK), 32'h4);
     apb_access();
-    meet(dut.u_regs.set_drop[6] && access_now, "mask write at the set");
+    meet(dut.u_out_probe.set_drop[6] && access_now, "mask write at the set");
     apb_finish(r);
-    if (irq_at_answer[6]) fail("irq in the first clock after the mask and status change");
-    if (!irq[6]) fail("irq not raised in the second clock after the mask and status change");
+    check(!irq_at_answer[6], "irq in the first clock after the mask and status change");
+    check(irq[6], "irq not raised in the second clock after the mask and status change");
     tick(3);
-    if (!irq[6]) fail("irq fell");
+    check(irq[6], "irq fell");
   endtask
 
   task automatic t_cons_at_prod();
@@ -330,7 +339,7 @@ module tb_meet_out;
     ring_setup(1, 0);
     reserve(1);
     tick(2);
-    if (out_ring_avail[1]) fail("one-entry ring still available after its reservation");
+    check(!out_ring_avail[1], "one-entry ring still available after its reservation");
     send_record(1);
     wait_bursts(1, 1);
     respond(1, 2'b00);
@@ -342,10 +351,10 @@ module tb_meet_out;
     tick();
     rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
     rd_check(vreg(1, RING_CONS), 32'hFFFF, 32'd1, "RING_CONS");
-    if (!out_ring_avail[1]) fail("entry freed by the consumer write not available");
+    check(out_ring_avail[1], "entry freed by the consumer write not available");
     reserve(1);
     tick(2);
-    if (out_ring_avail[1]) fail("ring available after the entry was reserved again");
+    check(!out_ring_avail[1], "ring available after the entry was reserved again");
   endtask
 
   task automatic t_cons_at_reservation();
@@ -357,7 +366,7 @@ module tb_meet_out;
     respond(1, 2'b00);
     tick(8);
     rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
-    if (!out_ring_avail[1]) fail("two-entry ring with one record not available");
+    check(out_ring_avail[1], "two-entry ring with one record not available");
 
     apb_setup(1'b1, vreg(1, RING_CONS), 32'd1);
     apb_access();
@@ -371,10 +380,10 @@ module tb_meet_out;
     join_none
     meet(access_now && sch_resv_valid, "RING_CONS write at a reservation");
     apb_finish(r);
-    if (!out_ring_avail[1]) fail("ring full after one reservation and the consumer write");
+    check(out_ring_avail[1], "ring full after one reservation and the consumer write");
     reserve(1);
     tick(2);
-    if (out_ring_avail[1]) fail("ring available with both entries reserved");
+    check(!out_ring_avail[1], "ring available with both entries reserved");
   endtask
 
   // Starts a record of VNO 3 with no response yet and returns when its burst has been sent.
@@ -412,7 +421,7 @@ module tb_meet_out;
     apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
     apb_access();
     respond(3, 2'b10);
-    meet(dut.u_track.ring_halted[3] && access_now && m_axi_bvalid, "RESTART at an error response");
+    meet(dut.u_out_probe.ring_halted[3] && access_now && m_axi_bvalid, "RESTART at an error response");
     apb_finish(r);
     drain_and_check_halted(1'b0, "RESTART in the clock of a later error response");
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
@@ -425,7 +434,7 @@ module tb_meet_out;
     tick(6);
     apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
     apb_access();
-    meet(dut.u_track.ring_halted[3] && access_now, "RESTART of a halted ring");
+    meet(dut.u_out_probe.ring_halted[3] && access_now, "RESTART of a halted ring");
     apb_finish(r);
     tick(2);
     respond(3, 2'b10);
@@ -439,7 +448,7 @@ module tb_meet_out;
     apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
     apb_access();
     respond(3, 2'b10);
-    meet(!dut.u_track.ring_halted[3] && access_now && m_axi_bvalid,
+    meet(!dut.u_out_probe.ring_halted[3] && access_now && m_axi_bvalid,
          "RESTART at the halting error response");
     apb_finish(r);
     drain_and_check_halted(1'b1, "RESTART in the clock of the error that halts the ring");
@@ -458,7 +467,7 @@ module tb_meet_out;
     meet(release_now && release_ok && access_now, "disable at the release");
     apb_finish(r);
     tick(4);
-    if (out_ring_avail[1]) fail("disabled VNO still takes reservations");
+    check(!out_ring_avail[1], "disabled VNO still takes reservations");
     rd_check(vreg(1, RING_PROD), 32'hFFFF, 32'd1, "RING_PROD");
     rd_check(vreg(1, VNO_STATUS), 32'h107, 32'h001, "RECORD set, no error, not halted");
     rd_check(creg(1, DBD_EVT_RECORD), 32'hFFFF_FFFF, 32'd1, "records written");
@@ -477,11 +486,11 @@ module tb_meet_out;
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd1, "bus error drops");
     wr(vreg(3, VNO_CTRL), 32'h1);
     tick(4);
-    if (out_ring_avail[3]) fail("halted ring available after the enable alone");
+    check(!out_ring_avail[3], "halted ring available after the enable alone");
     wr(vreg(3, VNO_CTRL), 32'h3);
     tick(6);
     rd_check(vreg(3, VNO_STATUS), 32'h100, 32'h000, "HALTED after RESTART");
-    if (!out_ring_avail[3]) fail("ring not available after RESTART");
+    check(out_ring_avail[3], "ring not available after RESTART");
   endtask
 
   task automatic t_stop_at_burst_start();
@@ -510,17 +519,17 @@ module tb_meet_out;
     apb_finish(r);
     aw_at_stop = aw_total;
     tick(2);
-    if (!m_axi_awvalid) fail("AWVALID withdrawn after AXI_STOP");
+    check(m_axi_awvalid, "AWVALID withdrawn after AXI_STOP");
     hold_aw = 1'b0;
     auto_okay = 1'b1;
     tick(120);
-    if (aw_seen[0] != 1) fail($sformatf("the burst started at AXI_STOP was sent %0d times", aw_seen[0]));
-    if (beats_total != 8 * aw_total) fail($sformatf("%0d beats for %0d bursts", beats_total, aw_total));
-    if (aw_seen[2] != 0) fail("a record not yet begun was started under AXI_STOP");
+    check(aw_seen[0] == 1, $sformatf("the burst started at AXI_STOP was sent %0d times", aw_seen[0]));
+    check(beats_total == 8 * aw_total, $sformatf("%0d beats for %0d bursts", beats_total, aw_total));
+    check(aw_seen[2] == 0, "a record not yet begun was started under AXI_STOP");
     rd_check(STATUS, 32'h1, 32'h1, "AXI_IDLE under AXI_STOP");
     wr(CTRL, 32'h0);
     tick(60);
-    if (aw_seen[2] != 1) fail("record held by AXI_STOP not sent after the clear");
+    check(aw_seen[2] == 1, "record held by AXI_STOP not sent after the clear");
   endtask
 
   task automatic t_record_at_unhalt();
@@ -535,8 +544,8 @@ module tb_meet_out;
     wr(vreg(3, VNO_CTRL), 32'h3);
 
     // the record arrives in the clock in which HALTED clears
-    while (!(dut.u_track.ring_halted[3] && dut.u_track.restart_pend[3] &&
-             dut.u_track.s_valid[3] == 2'b00 && !dut.queue_nonempty[3])) begin
+    while (!(dut.u_out_probe.ring_halted[3] && dut.u_out_probe.restart_pend[3] &&
+             dut.u_out_probe.s_valid[3*2+:2] == 2'b00 && !dut.u_out_probe.queue_nonempty[3])) begin
       tick();
       if (++guard > 50) begin
         fail("HALTED never clears");
@@ -544,7 +553,7 @@ module tb_meet_out;
       end
     end
     send_record(3);
-    if (dut.u_track.ring_halted[3]) fail("HALTED did not clear in the record's clock");
+    check(!dut.u_out_probe.ring_halted[3], "HALTED did not clear in the record's clock");
     auto_okay = 1'b1;
     wait_bursts(3, 2);
     tick(10);
@@ -576,20 +585,20 @@ module tb_meet_out;
     b_desc = next_desc;
     send_record(3);
 
-    while (!(dut.u_track.start_valid && dut.u_track.start_vno == 3'd3 &&
-             dut.u_track.start_desc == b_desc[6:0])) begin
+    while (!(dut.u_out_probe.start_valid && dut.u_out_probe.start_vno == 3'd3 &&
+             dut.u_out_probe.start_desc == b_desc[6:0])) begin
       tick();
       if (++guard > 200) begin
         fail("record B never started");
         return;
       end
     end
-    if (aw_seen[3] != 1) fail($sformatf("A sent %0d bursts before B's start, expected 1", aw_seen[3]));
+    check(aw_seen[3] == 1, $sformatf("A sent %0d bursts before B's start, expected 1", aw_seen[3]));
     respond(3, 2'b10);
-    meet(dut.u_track.start_valid && dut.u_track.start_vno == 3'd3 &&
-         dut.u_track.start_desc == b_desc[6:0] && dut.u_track.s_valid[3] == 2'b01 &&
-         dut.u_track.s_all[3][0] && dut.u_track.s0_wait[3] == 1 &&
-         dut.u_track.resp_valid && dut.u_track.resp_err && dut.u_track.resp_vno == 3'd3,
+    meet(dut.u_out_probe.start_valid && dut.u_out_probe.start_vno == 3'd3 &&
+         dut.u_out_probe.start_desc == b_desc[6:0] && dut.u_out_probe.s_valid[3*2+:2] == 2'b01 &&
+         dut.u_out_probe.s_all[3*2] && dut.u_out_probe.s0_wait[3*4+:4] == 1 &&
+         dut.u_out_probe.resp_valid && dut.u_out_probe.resp_err && dut.u_out_probe.resp_vno == 3'd3,
          "SLVERR for A in the clock of B's start");
     $display("aim: B start and A SLVERR at cycle %0d", cycle);
 
@@ -597,9 +606,9 @@ module tb_meet_out;
     void'(okay_owed.pop_front());
     auto_okay = 1'b1;
     tick(60);
-    if (b_released_good != 0) fail("record B released as good");
-    if (b_released_bad != 1) fail($sformatf("record B released %0d times as an error, expected 1",
-                                            b_released_bad));
+    check(b_released_good == 0, "record B released as good");
+    check(b_released_bad == 1, $sformatf("record B released %0d times as an error, expected 1",
+                                          b_released_bad));
     rd_check(vreg(3, RING_PROD), 32'hFFFF, 32'd0, "RING_PROD");
     rd_check(vreg(3, VNO_STATUS), 32'h103, 32'h102, "HALTED and BUS_ERROR set, RECORD clear");
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
@@ -704,6 +713,7 @@ module tb_meet_out;
       "restart_after_error_at_pick": t_restart_after_error_at_pick();
       default: fail($sformatf("unknown case '%s'", test_name));
     endcase
+    $display("%0d checks", checks);
     end_case("tb_meet_out", test_name);
   end
 
