@@ -20,7 +20,10 @@ module dbd_out_probe #(
     input logic [6:0] start_desc,
     input logic resp_valid,
     input logic resp_err,
-    input logic [2:0] resp_vno
+    input logic [2:0] resp_vno,
+    input logic pick_start,
+    input logic [2:0] pick_vno,
+    input logic [6:0] store_raddr
 );
 
   // No assertion here. meet_out reads these ports, so the bind below is the only place that
@@ -74,5 +77,8 @@ bind dbd_out dbd_out_probe u_out_probe (
     .start_desc(u_track.start_desc),
     .resp_valid(u_track.resp_valid),
     .resp_err(u_track.resp_err),
-    .resp_vno(u_track.resp_vno)
+    .resp_vno(u_track.resp_vno),
+    .pick_start(u_rec.pick_start),
+    .pick_vno(u_rec.pick_vno),
+    .store_raddr(u_rec.store_raddr)
 );

@@ -629,8 +629,8 @@ module tb_meet_out;
     b_desc = next_desc;
     send_record(3);
 
-    while (!(dut.u_rec.pick_start && dut.u_rec.pick_vno == 3'd3 &&
-             dut.u_rec.store_raddr == b_desc[6:0])) begin
+    while (!(dut.u_out_probe.pick_start && dut.u_out_probe.pick_vno == 3'd3 &&
+             dut.u_out_probe.store_raddr == b_desc[6:0])) begin
       tick();
       if (++guard > 200) begin
         fail("record B never picked");
@@ -638,20 +638,21 @@ module tb_meet_out;
       end
     end
     respond(3, 2'b10);
-    meet(dut.u_track.s_valid[3] == 2'b01 && dut.u_track.s_all[3][0] && dut.u_track.s0_wait[3] == 1,
+    meet(dut.u_out_probe.s_valid[3*2+:2] == 2'b01 && dut.u_out_probe.s_all[3*2] &&
+         dut.u_out_probe.s0_wait[3*4+:4] == 1,
          "SLVERR for A in the clock B is picked");
     apb_setup(1'b1, vreg(3, VNO_CTRL), 32'h3);
     apb_access();
-    meet(access_now && dut.u_track.ring_halted[3], "RESTART in the first halted clock");
+    meet(access_now && dut.u_out_probe.ring_halted[3], "RESTART in the first halted clock");
     $display("aim: B picked and A SLVERR at cycle %0d", cycle - 1);
     apb_finish(r);
 
     void'(okay_owed.pop_front());
     auto_okay = 1'b1;
     tick(60);
-    if (b_released_good != 0) fail("record B released as good");
-    if (b_released_bad != 1) fail($sformatf("record B released %0d times as an error, expected 1",
-                                            b_released_bad));
+    check(b_released_good == 0, "record B released as good");
+    check(b_released_bad == 1, $sformatf("record B released %0d times as an error, expected 1",
+                                         b_released_bad));
     rd_check(vreg(3, RING_PROD), 32'hFFFF, 32'd0, "RING_PROD");
     rd_check(vreg(3, VNO_STATUS), 32'h107, 32'h006, "BUS_ERROR and DROP set, RECORD and HALTED clear");
     rd_check(creg(3, DBD_EVT_BUS_ERROR), 32'hFFFF_FFFF, 32'd2, "bus error drops");
