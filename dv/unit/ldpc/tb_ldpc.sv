@@ -261,6 +261,7 @@ module tb_ldpc;
   int grant_pct = 100;
   int held_clocks = 0;
   int raw_stalls = 0;
+  int fetch_empty = 0;  // clocks in which the issue waited for the matrix prefetch
   bit [DBD_CW_WORD_W-1:0] rd_pipe_word[3];
   bit rd_pipe_valid[3];
 
@@ -294,7 +295,8 @@ module tb_ldpc;
         hd_got[ldpc_wr_word] = ldpc_wr_data;
       end
     end
-    if (dut.raw_stall) raw_stalls++;
+    if (dut.u_ldpc_probe.raw_stall) raw_stalls++;
+    if (dut.u_ldpc_probe.fetch_empty) fetch_empty++;
   end
 
   // DONE MONITOR
@@ -324,6 +326,7 @@ module tb_ldpc;
   int cap_cases = 0;
   int early_cases = 0;
   int stall_code_stalls = 0;
+  int matrix_reads = 1;  // matrix reads in each decode that meets configuration accesses
 
   task automatic run_case(input int number, input int code, input int cap, input int iters,
                           input int synd, input int crc, input bit cfg_during);
@@ -353,8 +356,11 @@ module tb_ldpc;
     dispatch_count++;
     if (cfg_during) begin
       repeat (code_cols[code] + 20) @(negedge clk);
-      cfg_access(1'b0, code_base[code] + 3, 0, rdata, err);
-      expect_eq(rdata, mtx_image[code_base[code]+3], "matrix read during decoding");
+      for (int r = 0; r < matrix_reads; r++) begin
+        int address = code_base[code] + (3 + 7 * r) % code_edges[code];
+        cfg_access(1'b0, address, 0, rdata, err);
+        expect_eq(rdata, mtx_image[address], "matrix read during decoding");
+      end
     end
     clocks = 0;
     limit  = MAX_CASE_CLOCKS;
@@ -380,7 +386,8 @@ module tb_ldpc;
       if (hd_written[w]) fail($sformatf("case %0d: word %0d written beyond K", number, w));
     end
     // clock bound, extended by every clock a grant was held back or the matrix port was taken
-    bound = code_overhead[code] + (iters + 1) * code_clocks[code] + held_clocks + (cfg_during ? 4 : 0);
+    bound = code_overhead[code] + (iters + 1) * code_clocks[code] + held_clocks
+        + (cfg_during ? 4 * matrix_reads : 0);
     checks++;
     if (done_clocks > bound || done_clocks < code_cols[code] + code_edges[code]) begin
       fail($sformatf(
@@ -545,6 +552,8 @@ module tb_ldpc;
   // MAIN
   initial begin
     if (!$value$plusargs("vectors=%s", vec_dir)) vec_dir = ".";
+    // back-to-back matrix reads take the port often enough to empty the prefetch queue
+    if ($value$plusargs("matrix_reads=%d", matrix_reads) && matrix_reads < 1) fail("+matrix_reads below 1");
     read_codes();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -556,8 +565,9 @@ module tb_ldpc;
     if (case_count > 0) reset_test();
     if (case_count == 0) fail("no cases run");
     if (code_present[10] && stall_code_stalls == 0) fail("the stall code never stalled");
-    $display("cases %0d (%0d at the cap, %0d early), checks %0d, read-after-write stall clocks %0d",
-             case_count, cap_cases, early_cases, checks, raw_stalls);
+    if (matrix_reads > 1 && fetch_empty == 0) fail("the matrix prefetch never ran empty during a decode");
+    $display("cases %0d (%0d at the cap, %0d early), checks %0d, read-after-write stall clocks %0d, prefetch empty %0d",
+             case_count, cap_cases, early_cases, checks, raw_stalls, fetch_empty);
     if (errors == 0) $display("PASS ldpc");
     else $display("FAIL ldpc: %0d errors", errors);
     $finish;

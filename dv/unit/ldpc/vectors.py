@@ -10,6 +10,7 @@ from dbd_model import codes, crc, dmp, encoder, gen, ldpc  # noqa: E402
 
 STALL_ENTRY = 10
 SINGLE_ENTRY = 11
+THREE_EDGE_ENTRY = 12
 RING_16APSK = 96          # ring ratio 3.0 in Q3.5
 
 
@@ -63,6 +64,46 @@ def single_edge_cases(rng, code_dict):
         cases.append((SINGLE_ENTRY, 20, dmp.channel_llr(rng, mc_for(source, 0), codeword, esno_db)[0]))
     cases.append((SINGLE_ENTRY, 4, rng.integers(-32, 32, source.N)))
     return cases
+
+
+def three_edge_code(base):
+    """Eight layers of three edges on columns 3l to 3l + 2, so that neighbouring layers share no column and
+    the issue never stalls. A layer's earliest replay then falls in the clock of a later layer's first read."""
+    layers = [[(3 * layer + j, (19 * layer + 23 * j + 5) % codes.Z) for j in range(3)] for layer in range(8)]
+    return codes.Code(THREE_EDGE_ENTRY, 'n1536_three_edge', 24, 12, layers, base, [1] * 8)
+
+
+def three_edge_codeword(rng, code):
+    """Random bits on the first two columns of each layer, and the third column set so every check holds."""
+    bits = rng.integers(0, 2, code.N).astype(np.uint8)
+    for layer in code.layers:
+        index = codes.layer_bit_index(code, layer)
+        bits[index[2]] = bits[index[0]] ^ bits[index[1]]
+    return bits
+
+
+def three_edge_cases(rng, code):
+    cases = []
+    for cap in (1, 5, 20):
+        cases.append((THREE_EDGE_ENTRY, cap, rng.integers(-32, 32, code.N)))
+    for cap in (0, 5, 20):
+        signs = 1 - 2 * three_edge_codeword(rng, code).astype(np.int64)
+        cases.append((THREE_EDGE_ENTRY, cap, np.clip(np.rint(signs * rng.normal(14.0, 6.0, code.N)), -32, 31)))
+    return cases
+
+
+def replay_meets_first_read(code):
+    """True when the earliest replay of some layer falls in the clock of a layer's first read."""
+    reads = ldpc._issue_clocks(code, 3, {1, 2, 3}, 0)
+    firsts = set()
+    lasts = []
+    for pass_reads in reads:
+        position = 0
+        for layer in code.layers:
+            firsts.add(pass_reads[position])
+            lasts.append(pass_reads[position + len(layer) - 1])
+            position += len(layer)
+    return any(last + ldpc.REPLAY_EARLIEST in firsts for last in lasts)
 
 
 def layer_stalls(code):
@@ -167,6 +208,12 @@ def write(seed_name, out):
     cases = profile_cases(seed_name, rng, code_dict)
     code_dict[SINGLE_ENTRY] = single_edge_code(code_dict, base + extra.edges)
     cases += single_edge_cases(rng, code_dict)
+    if seed_name == 'three_edge_layers':
+        three = three_edge_code(base + extra.edges + code_dict[SINGLE_ENTRY].edges)
+        if not replay_meets_first_read(three):
+            raise RuntimeError('no replay of the three-edge code meets a first read')
+        code_dict[THREE_EDGE_ENTRY] = three
+        cases += three_edge_cases(rng, three)
     codes.write(code_dict, os.path.join(out, 'codes.txt'), '# written by dv/unit/ldpc/vectors.py')
 
     lines = ['# ldpc cases, seed %s' % seed_name]

@@ -408,6 +408,9 @@ module tb_meet_ldpc;
 
   // ANSWER CLOCKS AND MATRIX PORT
   // Counted from the clock in which valid is first seen high. The port is the decoder's while fe_gnt is high.
+  // The port signals are read at the bound probe, so only its bind names signals inside ldpc.
+  wire fe_re = dut.u_ldpc_probe.fe_re;
+  wire fe_gnt = dut.u_ldpc_probe.fe_gnt;
   bit valid_before = 1'b0;
   int rise_cycle = 0;
   bit rise_reading = 1'b0;
@@ -418,12 +421,12 @@ module tb_meet_ldpc;
   always @(posedge clk) begin
     if (rst_n && cfg_valid && !valid_before) begin
       rise_cycle = cycle;
-      rise_reading = dut.fe_re;
+      rise_reading = fe_re;
     end
     if (rst_n && cfg_valid && cfg_ready) answer_clocks = cycle - rise_cycle;
-    if (rst_n && !dut.fe_gnt) begin
+    if (rst_n && !fe_gnt) begin
       port_taken++;
-      if (dut.fe_re) port_met++;
+      if (fe_re) port_met++;
     end
     valid_before = cfg_valid;
   end
@@ -439,7 +442,7 @@ module tb_meet_ldpc;
     int met_before;
     bit matrix = addr < 32'h1000;
     bit takes_port = matrix && !(write && exp_err);
-    while (!dut.fe_re && guard < 200) begin
+    while (!fe_re && guard < 200) begin
       tick();
       guard++;
     end
