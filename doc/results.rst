@@ -423,7 +423,7 @@ We found a weakness by reading the testbenches and scripts and have not fixed it
 The top-level testbench, its ADC model and the gate-level stand-in read the vector files through ``dv/common/dbd_vector_pkg.sv``, which checks every field whole against the number format that reads it, so a field such as ``12g4`` fails the run with its file, line and field number.
 This check came after the CI run, and it was run on ``one_carrier_qpsk`` and ``target_isolation`` and on copies of their files with one field corrupted, not on the other scenarios.
 
-The ``meet_out`` and ``meet_btp`` benches place a request in the exact clock by internal signals of out and btp, which they read only through the ports of bound modules (``dbd_out_probe`` and ``dbd_btp_sva``), so a rename inside the RTL fails at the bind alone. ``meet_ldpc`` still reads ``fe_re`` and ``fe_gnt`` of the decoder by hierarchical name.
+The ``meet_out`` and ``meet_btp`` benches place a request in the exact clock by internal signals of out and btp, which they read only through the ports of bound modules (``dbd_out_probe`` and ``dbd_btp_sva``), as ``meet_ldpc`` does through ``dbd_ldpc_probe``, so a rename inside the RTL fails at the bind alone.
 ``meet_ldpc``, ``meet_hdr`` and ``meet_det`` use only the ports of their unit.
 ``meet_sch`` reads its three at the ports of the formal checker bound into sch, whose bind is the only place that names them, and its four tests were run again on that change.
 

@@ -168,7 +168,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared 
 - Test gap: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design.
 - Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too, because the threshold holds as designed only from 128 LSB of noise.
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
-- Test weakness: `meet_ldpc` reads two decoder signals (`fe_re`, `fe_gnt`) by hierarchical name instead of through a bound module, so a rename there breaks its build.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
 - Lint: `make synth` and `make pnr` print the same read_slang warnings that `syn/elab_waivers.txt` waives for `make elab` (loop indices and a function argument without a reset value), and no check reads them there.
