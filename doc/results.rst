@@ -503,7 +503,7 @@ In ``dbd_out_sva`` and ``dbd_ldpc_sva`` the new checks are these:
 * ``a_check_reads`` (for ``a_check_port``) checks that each check RAM write of a layer finds exactly two reads of that layer since its last write.
 
 Each was shown to fail with a one-line fault on a copy of the RTL, run against an out, meet_out or ldpc unit test.
-The ldpc vectors lack the code of three edges per layer that the LDPC decoder note requires, so no unit test makes a replay meet the first read of a layer. We showed ``a_check_reads`` with that code added to the vectors of a copy.
+The ldpc vectors lacked the code of three edges per layer that the LDPC decoder note requires, so no unit test made a replay meet the first read of a layer, and ``a_edge_order`` could not see an empty prefetch queue. The seeds ``ldpc three_edge_layers`` and ``ldpc matrix_port_busy`` (48 matrix reads over APB during each decode) now fail on those two faults (``~is_chk_re`` dropped from ``rp_start``, ``hd_valid`` dropped from ``head_ready``).
 ``a_clear_empty`` found the fault of DR-60 (Design review), now fixed.
 The first read found the fault of DR-58, which no checker covered.
 
