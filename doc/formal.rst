@@ -257,6 +257,11 @@ The dispatch rules are taken against the largest ``ldpc_done_clocks`` seen so fa
 
 ``dbd_sch_release_sva.sv`` checks the order and exit properties on the ports of ``dbd_sch`` at full size, with the free engine's descriptor naming the codeword at its code release, and the wait bound in decoder clocks with C taken as the largest charge seen for each VNO. The wait check holds only while every quantum has covered its C since reset, because a deficit left from a smaller quantum can fall below -C.
 ``dbd_out_release_sva.sv`` checks on the ports of ``dbd_out`` and the ring state that a release names a held record, that a good release names the oldest held record of its VNO with every burst to its ring entry answered OKAY, that no good release follows a bad one before the ring runs again, and that the producer index advances by exactly one per good release.
+``dbd_out_bresp_sva``, in ``dbd_out_sva.sv``, checks the AXI write port of ``dbd_out`` in every bench that holds it, so it judges the testbench subordinate as well as the block.
+A burst is complete once its address and its last beat have both been taken, and addresses and last beats are paired in order because W beats carry no ID.
+Per ID, BVALID needs a complete burst that has no response yet, so a response before the last beat or a second response to one burst fails (``a_b_owed``), and the responses taken never outnumber the complete bursts (``a_b_count``).
+When the run ends, every complete burst must have its response and no address or last beat may wait for its partner. A reset clears these counts.
+On the side of the block it checks the fixed AW fields and full write strobes, that the bursts waiting for responses belong to at most 2 records of one ID (a record starts with the first burst of a ring entry), and that an ID starts no more records than ``dbd_sch`` handed over for that VNO. EXOKAY is refused, because the block makes no exclusive access.
 
 Left out
 --------

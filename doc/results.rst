@@ -426,6 +426,7 @@ This check came after the CI run, and it was run on ``one_carrier_qpsk`` and ``t
 The ``meet_out`` and ``meet_btp`` benches use a few internal signals of out and btp to place a request in the exact clock, so a rename there breaks their build.
 ``meet_ldpc``, ``meet_hdr`` and ``meet_det`` use only the ports of their unit.
 ``meet_sch`` reads its three at the ports of the formal checker bound into sch, whose bind is the only place that names them, and its four tests were run again on that change.
+The ``meet_out`` responder owes a burst its response only once the address and the last beat are taken, answers each ID in burst order, and fails a test that asks for a response while no burst of that VNO waits.
 
 Verilator accepts signals named ``unused*`` without a waiver line, because that is its default ``--unused-regexp``.
 

@@ -154,6 +154,182 @@ bind dbd_out dbd_out_sva u_out_sva (
     .out_rec_ready(out_rec_ready)
 );
 
+// AXI WRITE RESPONSES
+// Checked at the ports of dbd_out, so every bench that holds it checks its AXI subordinate as well
+// as the manager. A burst is complete once its address and its last beat are both taken, and it is
+// owed exactly one response from the next clock on. Pairing is by order, because AXI4 W beats carry
+// no ID. Reset drops whatever is outstanding.
+module dbd_out_bresp_sva #(
+    parameter int NV = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] m_axi_awid,
+    input logic [31:0] m_axi_awaddr,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic m_axi_awlock,
+    input logic [3:0] m_axi_awcache,
+    input logic [2:0] m_axi_awprot,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [7:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [2:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [NV*26-1:0] ring_base,
+    input logic [NV*8-1:0] ring_stride,
+    input logic sch_rec_valid,
+    input logic out_rec_ready,
+    input logic [2:0] sch_rec_vno
+);
+
+  // FIXED FIELDS
+  a_aw_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01 && !m_axi_awlock &&
+    m_axi_awcache == 4'b0010 && m_axi_awprot == 3'd0);
+  a_wstrb_full :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == 8'hFF);
+  // EXOKAY answers only exclusive accesses, and the block makes none
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bresp != 2'b01);
+
+  // BURSTS AND RESPONSES PER ID
+  logic [2:0] aw_open[$];  // addresses still waiting for their last beat
+  int last_ahead;  // last beats taken ahead of their address
+  longint completed[NV];
+  longint answered[NV];
+  longint started[NV];  // records begun on the bus, by the first burst of a ring entry
+  longint accepted[NV];  // records taken from dbd_sch
+  int record_open[NV][$];  // per record of an ID, bursts not yet answered, oldest first
+
+  function automatic logic entry_start(input int vno, input logic [31:0] addr);
+    longint base;
+    longint stride;
+    base   = longint'({ring_base[vno*26+:26], 6'd0});
+    stride = longint'(ring_stride[vno*8+:8]) * 64;
+    return (stride != 0) && ((longint'(addr) - base) % stride == 0);
+  endfunction
+
+  function automatic int records_waiting(input int vno);
+    int count = 0;
+    foreach (record_open[vno][k]) if (record_open[vno][k] != 0) count++;
+    return count;
+  endfunction
+
+  // The checks read the state left by earlier clocks before this clock's handshakes update it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open.delete();
+      last_ahead = 0;
+      for (int v = 0; v < NV; v++) begin
+        completed[v] = 0;
+        answered[v]  = 0;
+        started[v]   = 0;
+        accepted[v]  = 0;
+        record_open[v].delete();
+      end
+    end else begin
+      // response
+      if (m_axi_bvalid) begin
+        a_b_owed :
+        assert (completed[m_axi_bid] > answered[m_axi_bid])
+        else $error("BVALID for ID %0d, which has %0d complete bursts and %0d responses", m_axi_bid,
+                    completed[m_axi_bid], answered[m_axi_bid]);
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        automatic int v = int'(m_axi_bid);
+        automatic bit taken = 1'b0;
+        answered[v]++;
+        a_b_count :
+        assert (answered[v] <= completed[v])
+        else $error("ID %0d has %0d responses for %0d complete bursts", v, answered[v], completed[v]);
+        foreach (record_open[v][k]) begin
+          if (!taken && record_open[v][k] != 0) begin
+            record_open[v][k]--;
+            taken = 1'b1;
+          end
+        end
+        while (record_open[v].size() > 1 && record_open[v][0] == 0) void'(record_open[v].pop_front());
+      end
+
+      // address
+      if (m_axi_awvalid && m_axi_awready) begin
+        automatic int v = int'(m_axi_awid);
+        aw_open.push_back(m_axi_awid);
+        if (entry_start(v, m_axi_awaddr) || record_open[v].size() == 0) begin
+          a_id_is_vno :
+          assert (started[v] < accepted[v])
+          else $error("record %0d started with ID %0d, but dbd_sch gave only %0d records of VNO %0d",
+                      started[v] + 1, v, accepted[v], v);
+          started[v]++;
+          record_open[v].push_back(1);
+        end else begin
+          record_open[v][$]++;
+        end
+        a_two_records :
+        assert (records_waiting(v) <= 2)
+        else $error("ID %0d has bursts of %0d records waiting for responses", v, records_waiting(v));
+      end
+      if (sch_rec_valid && out_rec_ready) accepted[sch_rec_vno]++;
+
+      // data
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) last_ahead++;
+      while (aw_open.size() != 0 && last_ahead != 0) begin
+        completed[aw_open.pop_front()]++;
+        last_ahead--;
+      end
+
+    end
+  end
+
+  // END OF TEST
+  // Every complete burst has its response, and no address or last beat waits for its partner.
+  final begin
+    for (int v = 0; v < NV; v++) begin
+      if (completed[v] != answered[v])
+        $display("FAIL axi: ID %0d ends with %0d complete bursts and %0d responses", v, completed[v],
+                 answered[v]);
+    end
+    if (aw_open.size() != 0 || last_ahead != 0)
+      $display("FAIL axi: %0d addresses without their last beat and %0d last beats without their address",
+               aw_open.size(), last_ahead);
+  end
+
+endmodule
+
+bind dbd_out dbd_out_bresp_sva u_out_bresp_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock (m_axi_awlock),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .ring_base    (ring_base),
+    .ring_stride  (ring_stride),
+    .sch_rec_valid(sch_rec_valid),
+    .out_rec_ready(out_rec_ready),
+    .sch_rec_vno  (sch_rec_vno)
+);
+
 module dbd_out_rec_sva #(
     parameter int DEPTH = 2
 ) (

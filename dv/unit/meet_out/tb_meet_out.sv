@@ -146,22 +146,40 @@ module tb_meet_out;
   endtask
 
   // AXI SUBORDINATE
-  // Addresses and data are taken at once unless held; responses are sent by the tests or,
-  // with auto_okay, one OKAY per completed burst.
+  // Addresses and data are taken at once unless held. A burst is owed its response once its address
+  // and its last beat are both taken, and an ID is answered in burst order, by the tests or, with
+  // auto_okay, one OKAY per owed burst.
   bit hold_aw = 1'b0;
   int aw_seen[8];
+  int done_seen[8];  // bursts with address and last beat taken
   int aw_total = 0;
   int beats_total = 0;
-  int okay_owed[$];
+  logic [2:0] aw_open[$];  // addresses waiting for their last beat
+  int last_ahead = 0;  // last beats ahead of their address
+  logic [2:0] owed[$];  // IDs of complete bursts not yet answered, oldest first
   bit auto_okay = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && m_axi_awvalid && m_axi_awready) begin
-      aw_seen[m_axi_awid]++;
-      aw_total++;
-      okay_owed.push_back(m_axi_awid);
+    if (!rst_n) begin
+      aw_open.delete();
+      last_ahead = 0;
+      owed.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_seen[m_axi_awid]++;
+        aw_total++;
+        aw_open.push_back(m_axi_awid);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        beats_total++;
+        if (m_axi_wlast) last_ahead++;
+      end
+      while (aw_open.size() != 0 && last_ahead != 0) begin
+        done_seen[aw_open[0]]++;
+        owed.push_back(aw_open.pop_front());
+        last_ahead--;
+      end
     end
-    if (rst_n && m_axi_wvalid && m_axi_wready) beats_total++;
   end
 
   initial begin
@@ -174,9 +192,9 @@ module tb_meet_out;
       tick();
       m_axi_awready = !hold_aw;
       m_axi_wready = 1'b1;
-      if (auto_okay && okay_owed.size() != 0 && !m_axi_bvalid) begin
+      if (auto_okay && owed.size() != 0 && !m_axi_bvalid) begin
         m_axi_bvalid = 1'b1;
-        m_axi_bid = okay_owed.pop_front();
+        m_axi_bid = owed.pop_front();
         m_axi_bresp = 2'b00;
       end else if (auto_okay) begin
         m_axi_bvalid = 1'b0;
@@ -184,8 +202,16 @@ module tb_meet_out;
     end
   end
 
-  // Presents one response in the current clock and removes it after the clock.
+  // Presents the response of the oldest owed burst of VNO v in the current clock and removes it
+  // after the clock.
   task automatic respond(input int v, input logic [1:0] resp);
+    int index[$];
+    index = owed.find_first_index(id) with (id == v[2:0]);
+    if (index.size() == 0) begin
+      fail($sformatf("response for VNO %0d asked with no burst of it waiting", v));
+      return;
+    end
+    owed.delete(index[0]);
     if (!m_axi_bready) fail("BREADY low outside reset");
     m_axi_bvalid = 1'b1;
     m_axi_bid = v[2:0];
@@ -199,12 +225,13 @@ module tb_meet_out;
     #0;
   endtask
 
+  // Waits until VNO v has count bursts with their addresses and last beats taken.
   task automatic wait_bursts(input int v, input int count);
     int guard = 0;
-    while (aw_seen[v] < count) begin
+    while (done_seen[v] < count) begin
       tick();
       if (++guard > 500) begin
-        fail($sformatf("VNO %0d sent %0d bursts, expected %0d", v, aw_seen[v], count));
+        fail($sformatf("VNO %0d completed %0d bursts, expected %0d", v, done_seen[v], count));
         return;
       end
     end
@@ -566,13 +593,15 @@ module tb_meet_out;
   end
 
   // A waits for its response while B starts, and A's SLVERR comes in the clock in which B's start
-  // reaches the tracker. Both must end as 'bus error' with RING_PROD left at 0.
+  // reaches the tracker. Both must end as 'bus error' with RING_PROD left at 0. B is sent only
+  // after A's last beat, because a response may not come before it.
   task automatic t_bus_error_at_record_start();
     int guard = 0;
     ring_setup(3, 2);
     reserve(3);
     reserve(3);
     send_record(3);
+    wait_bursts(3, 1);
     b_desc = next_desc;
     send_record(3);
 
@@ -593,8 +622,6 @@ module tb_meet_out;
          "SLVERR for A in the clock of B's start");
     $display("aim: B start and A SLVERR at cycle %0d", cycle);
 
-    // A is answered, so every later burst gets an OKAY
-    void'(okay_owed.pop_front());
     auto_okay = 1'b1;
     tick(60);
     if (b_released_good != 0) fail("record B released as good");
