@@ -10,7 +10,7 @@ from . import scenario as top
 # margins of the checks, in clocks
 QUEUE_MARGIN = 400          # a window arriving this close to a queued window leaving may meet a full queue
 ENABLE_MARGIN = 2000        # a VNO enable write this close to an admission may or may not be seen by it
-ERROR_REACH = 40000         # an error response can drop codewords whose headers came this long before it
+ERROR_REACH = 40000         # an error response can drop codewords that finished demapping this long before it
 POLL_MARGIN = 600           # page polls searched either side of a refused admission
 REQUEST_REACH = 60000       # clocks between a model header and the admission request that matches it
 SCHEDULING_GAP = 16         # clocks from one decode end to the next dispatch, at most, per dispatch
@@ -240,7 +240,8 @@ def control_allowances(entry, controls):
     if any(not en and clock > heard - ENABLE_MARGIN for clock, en in switches):
         extra.append('flushed')
     for clock, kind, addr, data, _ in controls:
-        if kind == 'berr' and addr == vno and heard > clock - ERROR_REACH:
+        # a long codeword on a slow carrier finishes demapping far after its header, so the reach runs from there
+        if kind == 'berr' and addr == vno and entry.get('finish', heard) > clock - ERROR_REACH:
             restart = [when for when, kind2, addr2, data2, _ in controls
                        if kind2 == 'write' and top.vno_of_control(addr2) == vno and data2 & 2 and when > clock]
             if not restart or heard < restart[0] + ENABLE_MARGIN:

@@ -73,6 +73,22 @@ class Traffic:
     aim_leads: tuple = ()       # clocks ahead of the crowded header, per fast carrier built after the small region
     seed: str = None            # name of the random draws, the scenario name unless given
     axi_ready: int = 70
+    modcods: dict = None        # MODCOD table at start, START_MODCODS unless given
+    slow_entries: tuple = None  # (lowest Msym/s, entries) of slow-carrier slots, by rising rate
+    long_first: bool = False    # every fast carrier layout but the small region's opens with a long-code slot
+    icaps: tuple = None         # per VNO
+    quotas: tuple = None        # per VNO
+    quanta: tuple = None        # per VNO
+    ring_log2s: tuple = None    # per VNO
+    superframes: int = SUPERFRAMES
+    first_superframes: int = FIRST_SUPERFRAMES
+    reset_at: float = RESET_AT
+    first_stall: float = 1.9    # superframes from the first strobe to the stall that the reset meets
+    first_errors: tuple = ()    # (VNO, superframe) of error responses before the reset, with no restart
+    rewrites: tuple = None      # (entry, word, superframe) of the MODCOD rewrites
+    more_stalls: tuple = ()     # (VNO, earliest and latest superframe, superframes held)
+    more_errors: tuple = ()     # (VNO, earliest and latest superframe, superframes to the restart)
+    more_toggles: tuple = ()    # (VNO, earliest and latest superframe of the disable, superframes disabled)
 
 
 def burst_length(word, l0):
@@ -103,12 +119,17 @@ class Builder:
         self.carriers, self.sigma = make_carriers(traffic)
         self.symbol_clocks = max(c.clocks_per_symbol for c in self.carriers)
         self.period = traffic.superframe_symbols * self.symbol_clocks
+        self.modcods = START_MODCODS
+        self.long_entries = LONG_ENTRIES
+        if traffic.modcods is not None:
+            self.modcods = dict(traffic.modcods)
+            self.long_entries = sum(1 << e for e, word in self.modcods.items() if word & LONG)
 
     def due(self, car, start):
         return btp.due_time(start, car.cps(), self.top.pipeline_delay(car) & 0xFFFFFF)
 
     def fits(self, entries, car, room):
-        return [e for e in entries if START_MODCODS[e] and burst_length(START_MODCODS[e], car.l0) + 4 <= room]
+        return [e for e in entries if self.modcods[e] and burst_length(self.modcods[e], car.l0) + 4 <= room]
 
     def periodic(self, car):
         return self.period / car.clocks_per_symbol >= PERIODIC_ROOM
@@ -141,19 +162,20 @@ class Builder:
             room_total = int(self.period / car.clocks_per_symbol)
             aim = self.aim_start(car, self.header_clock(0, aimed), leads.pop(0)) if aimed and leads else None
             start, layout = 8, []
-            long_at = 8 if rank == 0 else None
+            long_at = 8 if rank == 0 or self.traffic.long_first and car.index != self.traffic.small_region else None
             if rank == 0 and car.index == self.traffic.small_region and self.traffic.aim_leads:
                 # the long slot goes last, so the carriers that aim can reach the short slots ahead of it
-                longest = max(burst_length(START_MODCODS[e], car.l0) for e in
-                              self.fits([e for e in range(7) if 1 << e & LONG_ENTRIES], car, room_total)) + 4
+                longest = max(burst_length(self.modcods[e], car.l0) for e in
+                              self.fits([e for e in range(7) if 1 << e & self.long_entries], car, room_total)) + 4
                 if self.due(car, room_total - GUARD_SYMBOLS - longest) < self.period - ISSUE_MARGIN:
                     long_at = aim = room_total - GUARD_SYMBOLS - longest
             while self.due(car, start) < self.period - ISSUE_MARGIN:
                 # slots ahead of the aimed one end a guard before it
                 room = (aim if aim is not None else room_total) - start - GUARD_SYMBOLS
                 # the fastest carrier has one slot for every long code, and no layout has two
-                long_taken = start < (long_at or 0) or any(slot.mcmask & LONG_ENTRIES for slot in layout)
-                candidates = self.fits([e for e in range(7) if not (long_taken and 1 << e & LONG_ENTRIES)], car, room)
+                long_taken = start < (long_at or 0) or any(slot.mcmask & self.long_entries for slot in layout)
+                candidates = self.fits([e for e in range(7) if not (long_taken and 1 << e & self.long_entries)],
+                                       car, room)
                 if not candidates and aim is not None:
                     start, aim = aim, None
                     continue
@@ -162,8 +184,8 @@ class Builder:
                 count = min(len(candidates), int(rng.integers(1, 4)))
                 entries = sorted(int(e) for e in rng.choice(candidates, size=count, replace=False))
                 if start == long_at:
-                    entries = self.fits([e for e in range(7) if 1 << e & LONG_ENTRIES], car, room) or entries
-                length = max(burst_length(START_MODCODS[e], car.l0) for e in entries) + 4
+                    entries = self.fits([e for e in range(7) if 1 << e & self.long_entries], car, room) or entries
+                length = max(burst_length(self.modcods[e], car.l0) for e in entries) + 4
                 layout.append(gen.Slot(car.index, FIXED_VNOS[owner % len(FIXED_VNOS)], start, length,
                                        sum(1 << e for e in entries) | 0x80))
                 owner += 1
@@ -195,6 +217,8 @@ class Builder:
         owner = int(rng.integers(0, len(SWAPPING_VNOS)))
         for car in [c for c in self.carriers if not self.periodic(c)]:
             usable = [4, 6] if car.rate < 1e6 else [0, 2, 4, 6]
+            if self.traffic.slow_entries:
+                usable = [list(entries) for rate, entries in self.traffic.slow_entries if car.rate >= rate * 1e6][-1]
             clock = 8 * car.clocks_per_symbol
             lead = self.top.pipeline_delay(car) + (self.top.search_halfwidth(car) + car.l0 + 32) * car.clocks_per_symbol
             while True:
@@ -213,7 +237,7 @@ class Builder:
                     continue
                 count = int(rng.integers(1, 3))
                 entries = sorted(int(e) for e in rng.choice(usable, size=count, replace=False))
-                length = max(burst_length(START_MODCODS[e], car.l0) for e in entries) + 4
+                length = max(burst_length(self.modcods[e], car.l0) for e in entries) + 4
                 end = number * self.period + (start + length) * car.clocks_per_symbol
                 if end > superframes * self.period:
                     break
@@ -231,7 +255,7 @@ class Builder:
 
         A long-code slot is never the target, because it may be the only one in the scenario.
         """
-        slots = [slot for slot in layout if slot.vno != self.traffic.quota_vno and not slot.mcmask & LONG_ENTRIES]
+        slots = [slot for slot in layout if slot.vno != self.traffic.quota_vno and not slot.mcmask & self.long_entries]
         if not slots:
             return None
 
@@ -254,7 +278,7 @@ class Builder:
             send.header_flips = int(rng.integers(5, 8))
             send.truncate = True
         elif roll < 0.15:
-            send.modcod_word = START_MODCODS[send.modcod_index]
+            send.modcod_word = self.modcods[send.modcod_index]
             send.modcod_index = 7
             send.truncate = True
         elif roll < 0.18:
@@ -331,7 +355,7 @@ class Builder:
             if rank == len(hit) - 1:
                 off = header - float(rng.uniform(0.2, 0.6)) * (car.l0 + 4) * car.clocks_per_symbol
             else:
-                word = START_MODCODS[sends_of(number, slot).modcod_index]
+                word = self.modcods[sends_of(number, slot).modcod_index]
                 payload = (burst_length(word, car.l0) - car.l0 - 32) * car.clocks_per_symbol
                 off = header + 12000 + float(rng.uniform(0.1, 0.6)) * (payload - 24000)
             on = off + float(rng.uniform(*ENABLE_AFTER)) * self.period
@@ -351,7 +375,7 @@ class Builder:
 
         # software drains every ring once a superframe, except the quota VNO for a while
         full_from = int(rng.integers(2, 5))
-        for number in range(SUPERFRAMES):
+        for number in range(traffic.superframes):
             for v in range(8):
                 if v == traffic.quota_vno and full_from <= number < full_from + 9:
                     continue
@@ -380,9 +404,13 @@ class Builder:
             write(clock + 40 * self.symbol_clocks, top.region(5, code.base + 1), code.matrix_words()[1])
 
         # MODCOD rewrites, with no header of the entry near the write
-        for (entry, word), number in zip(REWRITES, (5, 9, 13, 16)):
+        rewrites = traffic.rewrites or [(entry, word, number)
+                                        for (entry, word), number in zip(REWRITES, (5, 9, 13, 16))]
+        for entry, word, number in rewrites:
             clock = (number + float(rng.uniform(0.2, 0.8))) * period
             write(clock, top.region(4, entry), word)
+            if any(burst_length(word, c.l0) > burst_length(self.modcods[entry], c.l0) for c in self.carriers):
+                raise ValueError('MODCOD %d rewritten to a burst longer than its slots hold' % entry)
             for n, plan in enumerate(plans):
                 for slot, send in zip(plan, sends[n]):
                     if send.modcod_index != entry:
@@ -391,13 +419,26 @@ class Builder:
                     if send.modcod_index == entry and abs(heard - clock) < MODCOD_MARGIN:
                         others = [e for e in self.fits([e for e in range(7) if slot.mcmask >> e & 1],
                                                        self.carriers[slot.carrier], slot.length)
-                                  if e not in [r[0] for r in REWRITES]]
+                                  if e not in [r[0] for r in rewrites]]
                         if others:
                             send.modcod_index = others[0]
                         else:
                             send.present = False
                     elif send.modcod_index == entry and heard > clock:
                         send.modcod_word = word
+
+        # more held responses, errors with their restarts, and VNO disables
+        for vno, low, high, held in traffic.more_stalls:
+            stalls.append((1, self.symbols(float(rng.uniform(low, high)) * period), vno, int(held * period)))
+        for vno, low, high, after in traffic.more_errors:
+            clock = float(rng.uniform(low, high)) * period
+            errors.append((1, self.symbols(clock), vno, 1))
+            write(clock + after * period, top.vno_reg(vno, top.VNO_CTRL), 3)
+        for vno, low, high, held in traffic.more_toggles:
+            off = self.quiet_clock(plans, vno, low * period, high * period)
+            on = self.quiet_clock(plans, vno, off + held * period, off + (held + 1) * period)
+            write(off, top.vno_reg(vno, top.VNO_CTRL), 0)
+            write(on, top.vno_reg(vno, top.VNO_CTRL), 1)
         return writes, stalls, errors
 
     def scenario(self):
@@ -408,10 +449,14 @@ class Builder:
             vnos.append(top.Vno(v, quota=1 if small else 24, quantum=16384, icap=12 if v % 2 else 20,
                                 ring_base=0x10000000 + 0x100000 * v, ring_log2=2 if small else 5, ring_stride=11,
                                 plan_base=128 * v, plan_cap=48))
+            for name, values in (('quota', traffic.quotas), ('quantum', traffic.quanta), ('icap', traffic.icaps),
+                                 ('ring_log2', traffic.ring_log2s)):
+                if values:
+                    setattr(vnos[-1], name, values[v])
         phases = []
         second_sends = None
         hit = []
-        for superframes, crowds in ((FIRST_SUPERFRAMES, ()), (SUPERFRAMES, traffic.crowds)):
+        for superframes, crowds in ((traffic.first_superframes, ()), (traffic.superframes, traffic.crowds)):
             plans = self.plans(superframes, crowds)
             if crowds:
                 hit = self.disables(plans)
@@ -431,21 +476,22 @@ class Builder:
         writes, stalls, errors = self.events(phases[1].plans, second_sends, disables)
 
         # nothing goes on air in the first phase after the reset
-        reset = RESET_AT * self.period
+        reset = traffic.reset_at * self.period
         for number, plan in enumerate(phases[0].plans):
             for slot, send in zip(plan, phases[0].sends[number]):
                 if number * self.period + slot.start * self.carriers[slot.carrier].clocks_per_symbol > reset - 1000:
                     send.present = False
 
         # responses held before the reset, so a record is in flight when it comes
-        stalls.append((0, self.symbols(1.9 * self.period), traffic.stall_vno, int(self.period)))
+        stalls.append((0, self.symbols(traffic.first_stall * self.period), traffic.stall_vno, int(self.period)))
+        errors += [(0, self.symbols(at * self.period), vno, 1) for vno, at in traffic.first_errors]
         # one region just above the floor of a window span, so bursts there overrun when the estimator is busy
         car = self.carriers[traffic.small_region]
         first, last = det.span(0, car.l0, top.search_halfwidth(car))
         floor = (last - first + 4) // 4 + 2
         regions = {car.index: floor + traffic.region_margin}
-        return top.Scenario(traffic.name, self.carriers, vnos, dict(START_MODCODS), list(range(10)), phases,
-                            noise_sigma=self.sigma, reset_after=self.symbols(RESET_AT * self.period),
+        return top.Scenario(traffic.name, self.carriers, vnos, dict(self.modcods), list(range(10)), phases,
+                            noise_sigma=self.sigma, reset_after=self.symbols(traffic.reset_at * self.period),
                             axi_ready=traffic.axi_ready, stalls=stalls,
                             late_writes=sorted(writes, key=lambda item: item[1]), bus_errors=errors,
                             region_words=regions, checking=True, stimulus=traffic.seed)
@@ -488,3 +534,61 @@ SCENARIOS = {
     'random_gale': random_gale,
     'random_squall': random_squall,
 }
+
+
+# MODCOD table with long 8PSK and 16APSK entries
+DOLDRUMS_MODCODS = {
+    0: modcod_word(QPSK, 2),
+    1: modcod_word(PSK8, 6),
+    2: modcod_word(PSK8, 7),
+    3: modcod_word(PSK8, 3),
+    4: modcod_word(APSK16, 8, 91),
+    5: modcod_word(APSK16, 9, 84),
+    6: modcod_word(APSK16, 4, 100),
+    7: 0,
+}
+# The small region is on the 16 Msym/s carrier, built first, so its long slot goes last and two carriers aim at
+# a short slot ahead of it, as in random_monsoon. Longer superframes give the 6 Msym/s carrier room for a long slot
+# beside its aimed one, which the 2 and 4 Msym/s carriers do not have. The slowest carrier keeps short codes, because
+# one long burst there would take 11 superframes and leave no slot for its carrier disable.
+DOLDRUMS = dict(rates=[16, 6, 4, 2, 2, 1, 0.5, 0.25], l0s=[32, 96, 96, 64, 48, 96, 32, 64],
+                esnos=[20, 18, 20, 16, 20, 18, 20, 20], superframe_symbols=150, quota_vno=0, stall_vno=3,
+                error_vno=1, toggle_vno=4, small_region=0, region_margin=54, disabled=(7, 6, 5), aim_leads=(150, 100),
+                axi_ready=35,
+                modcods=DOLDRUMS_MODCODS, slow_entries=((0, (6, 3)), (0.5, (4, 5, 6)), (1, (0, 1, 3, 4, 5, 6))),
+                long_first=True, icaps=(1, 0, 20, 20, 0, 1, 20, 12), quotas=(5, 12, 12, 12, 12, 12, 10, 10),
+                quanta=(2048, 2048, 16384, 16384, 2048, 2048, 16384, 8192), ring_log2s=(2, 5, 3, 3, 5, 3, 3, 5),
+                rewrites=((0, modcod_word(QPSK, 1), 5), (1, modcod_word(PSK8, 9), 9),
+                          (2, modcod_word(APSK16, 7, 84), 13), (4, modcod_word(APSK16, 8, 76), 16)),
+                more_stalls=((2, 6.0, 7.0, 3.0), (6, 6.5, 7.5, 3.0), (5, 7.0, 8.0, 2.5), (3, 13.0, 14.0, 2.5)),
+                more_errors=((2, 15.0, 16.0, 1.5),), more_toggles=((3, 14.0, 15.0, 0.5),))
+
+# control traffic on the fastest and slowest carriers: MODCOD rewrites that change modulation, code and length,
+# a halted ring disabled and enabled before its restart, more disables, and a later reset that meets a halted ring
+WILLIWAW = dict(MONSOON, toggle_vno=3, first_superframes=5, reset_at=3.6, first_stall=3.0, first_errors=((2, 3.0),),
+                icaps=(1, 0, 20, 1, 0, 20, 1, 0), quotas=(4, 12, 12, 12, 12, 11, 11, 11),
+                quanta=(2048, 2048, 16384, 2048, 2048, 16384, 2048, 2048),
+                rewrites=((5, modcod_word(APSK16, 3, 84), 4), (3, modcod_word(APSK16, 9, 91), 6),
+                          (1, modcod_word(PSK8, 6), 8), (2, modcod_word(APSK16, 2, 100), 11),
+                          (0, modcod_word(PSK8, 1), 13), (6, modcod_word(APSK16, 4, 76), 15)),
+                more_stalls=((5, 8.0, 9.0, 2.0), (7, 8.5, 9.5, 2.0)),
+                more_errors=((1, 9.0, 9.5, 3.0),),
+                more_toggles=((1, 10.0, 10.5, 0.5), (6, 13.0, 14.0, 0.5), (3, 16.0, 17.0, 0.5)))
+
+
+def random_doldrums():
+    """Long 8PSK and 16APSK codes on most carriers, caps of 0, 1 and 20, a quota of 5 pages, a slow AXI port, and
+    responses of four VNOs held long enough to fill their rings and quotas while the others run."""
+    return Builder(Traffic('random_doldrums', **DOLDRUMS)).scenario()
+
+
+def random_williwaw():
+    """random_monsoon's 16 and 0.25 Msym/s carriers under MODCOD rewrites, VNO disables, a halted ring disabled
+    before its restart, and a reset that meets a halted ring and a long codeword in demapping."""
+    return Builder(Traffic('random_williwaw', **WILLIWAW)).scenario()
+
+
+SCENARIOS.update({
+    'random_doldrums': random_doldrums,
+    'random_williwaw': random_williwaw,
+})
