@@ -410,6 +410,7 @@ The random scenarios check timing-dependent outcomes with some margins:
 * The fast carriers built after the small-region carrier each place one header 100 to 220 clocks ahead of one of its slots, three carriers in ``random_north_sea`` and ``random_gale`` and two in ``random_monsoon`` and ``random_squall``. The model then gives that slot's overrun after admission as sure whenever the aimed bursts are on air (16, 17, 16 and 15 bursts of the last phase), and the runs show 19, 16, 16 and 15 overruns after admission against the minimum of 3.
 * In ``random_monsoon`` and ``random_squall`` the small-region carrier (16 Msym/s) is built first, so its long-code slot is placed last and the two aiming carriers reach a short slot ahead of it. Carrier 1 uses L0 = 96, because with L0 = 64 the estimates queued ahead of the aimed header end about 130 clocks too early for its region, which is 54 words above the floor. With L0 = 64 a region 30 words above the floor also makes the aimed overrun sure, but in a run it made 80 bursts overrun after admission and left 53 records, so the region stays at 54 words.
 * After an error response, a record of the VNO whose only burst is addressed after the response is taken as started before the halt, because the port log does not show when a record starts.
+* An error response may reach a burst whose record is still to come for about 40,000 clocks after that burst's end of demapping, so the check also allows 'bus error' for such a burst. The reach was measured from the header before ``random_doldrums``, whose long codes on a 1 Msym/s carrier end demapping well after their header, and that added the outcome to one burst each of ``random_gale`` and ``random_squall``.
 * Every random scenario disables its three slow carriers once each, so exactly 3 bursts end by a carrier disable and exactly 1 of them before its PRE run, which is the minimum of its check. These counts are fixed by construction, not by timing.
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.
