@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. A fault found by reading the RTL in this revision, where a bus error in the clock of a later record start let that record pass as written (Design review, DR-58), is fixed. Not met: the layout checks of `make pnr` for most units, which have not been run to the end (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Three faults found in this revision are fixed (Design review): a bus error in the clock of a later record start let that record pass as written (DR-58), a header naming a code directory entry with no layers was admitted (DR-59), and a RESTART one clock after an error response that met a record pick let that record pass as written (DR-60, found by a port-level checker). Not met: the layout checks of `make pnr` for most units, which have not been run to the end (Known issues).
 
 ## Features
 
