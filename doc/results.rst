@@ -12,10 +12,9 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``f5c78e8``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, the whole-block gate-level test and several test runs of the fix below, so cores, memory and disk were shared.
-It was green in 5,525 s, or 92 minutes.
-That commit is this revision without the one-line fix of DR-58 in ``dbd_out_track`` and its test ``meet_out bus_error_at_record_start``, which is the only entry of ``dv/tests.txt`` that the run did not have.
-The fix was run with ``make lint``, both out formal tasks, every ``out``, ``meet_out`` and ``backend`` entry of ``dv/tests.txt`` and the top-level scenarios ``one_carrier_qpsk``, ``bus_error``, ``irq_bus_error``, ``irq_bus_error_sweep``, ``vno_disable_traffic``, ``ring_full_adjacent`` and the four random scenarios, all passing.
+We ran it on a clean clone of commit ``815d522``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs and a ``make synth`` run, so cores, memory and disk were shared.
+It was green in 2,001 s, or 33 minutes.
+The commits after ``815d522`` change documents only.
 
 .. list-table::
    :header-rows: 1
@@ -26,24 +25,24 @@ The fix was run with ``make lint``, both out formal tasks, every ``out``, ``meet
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (51 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (47 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (38 s).
+     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (21 s).
    * - Tests
      - ``make test``
-     - All 157 entries of ``dv/tests.txt`` pass (113 unit and back-end runs with the ``meet_*`` benches, 40 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (4,335 s).
+     - All 170 entries of ``dv/tests.txt`` pass (123 unit and back-end runs with the ``meet_*`` benches, 43 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (1,375 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 98.9% of lines (8,060 of 8,152) and 98.1% of branches (3,839 of 3,914), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (7 s).
+     - 98.9% of lines (8,066 of 8,156) and 98.1% of branches (3,843 of 3,916), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (8 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass (453 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (294 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (640 s).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (249 s).
 
-On commit ``e2c8c7b`` the same run, held to two cores, was green in 4,226 s with 148 entries, and on ``5837981`` beside other runs on all eight cores in 3,611 s.
+On commit ``f5c78e8`` the same run beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -331,11 +330,10 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 157 entries: 113 unit lines (80 seeds of the unit benches, 31 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 40 top-level scenarios and 4 model scripts.
-Nine of them came after the CI run above: ``meet_btp plan_read_at_scan_read``, ``refused_write_at_scan_read`` and ``swap_at_strobe``, the three tests of ``meet_ldpc``, ``meet_hdr modcod_at_decision``, and the top-level ``reset_first_access`` and ``reset_first_setup``.
+``dv/tests.txt`` has 170 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 43 top-level scenarios and 4 model scripts.
 ``meet_btp plan_write_at_scan_read`` has since gained a check that the scan load is granted one clock after the write.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 40 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 43 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -375,26 +373,26 @@ Each test aims a request at the clock of a hardware event of one unit, or sweeps
      - Tests
      - Requests and events
    * - ``meet_out``
-     - 15
-     - statistics reads and several events on one counter, ``MF_OVF`` clear, ``VNO_STATUS`` clear and ``VNO_IRQ_MASK`` write at a status set, ``RING_CONS`` writes, RESTART and VNO disable at a release or an error response, ``CTRL.AXI_STOP`` at a burst start, and a record at the clock HALTED clears
+     - 17
+     - statistics reads and several events on one counter, ``MF_OVF`` clear, ``VNO_STATUS`` clear and ``VNO_IRQ_MASK`` write at a status set, ``RING_CONS`` writes, RESTART and VNO disable at a release or an error response, ``CTRL.AXI_STOP`` at a burst start, a record at the clock HALTED clears, an error response at a record start, and RESTART one clock after an error response at a record pick
    * - ``meet_sch``
-     - 4
-     - VNO enable and ``VNO_QUOTA`` writes at an admission decision, ``VNO_ICAP`` write and VNO disable at a dispatch
+     - 7
+     - VNO enable and ``VNO_QUOTA`` writes at an admission decision, ``VNO_ICAP`` write and VNO disable at a dispatch, VNO disable at the end of demapping and at the end of decoding, and a disable whose flush is still running when the scan reaches the VNO
    * - ``meet_btp``
      - 6
      - shadow entry write, plan read and refused upper-word write at the scan read, swap request at the strobe and at the last entry of a superframe, and entry write at the strobe that makes the bank active
    * - ``meet_det``
-     - 2
-     - carrier disable and enable at a window
-   * - ``meet_ldpc``
      - 3
-     - code directory and matrix writes swept over an admission (``write_at_admission``) and over a passing header (``write_at_header``), and a second admission of a code in the clock its first is released (``admit_at_release``)
+     - carrier disable and enable at a window, and carrier disable at the pick of a buffer refill
+   * - ``meet_ldpc``
+     - 4
+     - code directory and matrix writes swept over an admission (``write_at_admission``) and over a passing header (``write_at_header``), a second admission of a code in the clock its first is released (``admit_at_release``), and table writes that meet the decoder's matrix reads (``write_during_decode``)
    * - ``meet_hdr``
      - 1
      - MODCOD entry write swept over the header decision (``modcod_at_decision``)
 
 Other rows of that table are tested elsewhere.
-A demapping end in the clock its VNO is disabled runs in every ``unit sch`` seed, and a carrier disable in the clock of a refill pick in the det seeds ``disable_in_collect``, ``refill_across_disable`` and ``refill_across_pulse``.
+A demapping end in the clock its VNO is disabled also runs in every ``unit sch`` seed, and a carrier disable around a refill in the det seeds ``disable_in_collect``, ``refill_across_disable`` and ``refill_across_pulse``.
 A window for a full carrier queue is dropped as 'plan conflict' in the det seed ``full_queue``.
 The overrun abort of a burst whose admission is pending cannot happen and has no directed test.
 

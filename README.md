@@ -75,13 +75,13 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared eight-core machine beside three layout runs and the gate-level runs. That commit is this revision without the one-line fix of DR-58 in `dbd_out_track` and its test `meet_out bus_error_at_record_start`, which were run with lint, the out formal tasks, every out, meet_out and backend unit test and 11 top-level scenarios. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on the shared eight-core machine beside three layout runs and a synthesis run); the commits after it change documents only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
 | Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
-| Self-checking tests | all 157 entries of `dv/tests.txt` pass, 40 of them top-level scenarios, and no tool warning without a waiver | `make test` |
+| Self-checking tests | all 170 entries of `dv/tests.txt` pass, 43 of them top-level scenarios, and no tool warning without a waiver | `make test` |
 | 90% of lines and branches, test plan cover points | 98.9% of lines, 98.1% of branches, 24 of 24 cover points, 22 of 22 checker cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
@@ -174,4 +174,4 @@ The CI rows are of `.ci/run` on a clean clone of commit `f5c78e8` on the shared 
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
 - Review: several assertions of the sch, out and ldpc checkers restate the RTL expression they check (Results, section Checkers), so they fail only when that expression is edited.
-- CI time: `.ci/run` took 92 minutes on the shared machine beside three layout runs (`f5c78e8`) and 70 minutes held to two cores (`e2c8c7b`) against the half-hour aim, because `make test` runs 40 top-level scenarios of about 80 CPU seconds each.
+- CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs 43 top-level scenarios of about 80 CPU seconds each.
