@@ -112,7 +112,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. det_sym, det_winq, det_gardner, det_samp and dmp_proj were laid out on the sources and flow settings of this revision. hdr and btp were laid out on the revision before and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values, and their run folders are on another machine.
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. det_sym, det_winq, det_gardner, det_samp, dmp_proj and dmp_demap were laid out on the sources and flow settings of this revision. hdr and btp were laid out on the revision before and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values, and their run folders are on another machine.
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
@@ -130,6 +130,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | det_samp | full | 24787 | 0.392 | 0 | 0 | 0.378 | 0.444 | 3.025 | 0.167 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 | dmp_proj | full | 13053 | 0.171 | 0 | 0 | 1.015 | 0.406 | 5.546 | 0.161 |
+| dmp_demap | full | 23890 | 0.285 | 0 | 0 | 0.654 | 0.317 | 5.445 | 0.183 |
 <!-- pnr table end -->
 
 ## Known issues
