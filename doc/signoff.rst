@@ -19,14 +19,14 @@ Synthesis results
 -----------------
 
 The figures are the worst slack after synthesis, port buffering and electrical repair, without wires.
-They come from ``make synth`` on the RTL of this revision (unchanged since commit ``5cbae0b``) with 3 jobs.
-Nine units were synthesized in one call (``SYNTH_UNITS="ddc det mf lre hdr btp dmp sch out"``) beside three layout runs and several test runs, and took 46 minutes of Yosys for ddc and under 12 for every other unit.
-The trk and ldpc netlists are those of the earlier ``make synth SYNTH_UNITS=trk`` and ``SYNTH_UNITS=ldpc`` runs on the same sources and synthesis scripts, copied into the build folder, and the block step checked their source digests.
-The block step (``SYNTH_UNITS=top``) then ran beside three layout runs under the 18 GB limit and took 20 minutes.
+They come from ``make synth`` on the RTL of this revision (unchanged since commit ``bd1f5ed``).
+Ten units were synthesized in one call with 2 jobs (``SYNTH_UNITS="ddc det mf btp trk lre ldpc dmp out sch"``) and hdr in a second call, beside three layout runs, a CI run and several test runs.
+ddc took 55 minutes of Yosys and every other unit under 15.
+The block step (``SYNTH_UNITS=top``) then ran beside three layout runs under the 18 GB limit and took 15 minutes.
 
 The column "Setup in the whole block" gives the worst path ending in each unit in the whole-block step.
 Its worst path is det's ``u_samp.win_word`` into ``fill_word`` with +0.69 ns, with no failing endpoint.
-Against the unit models, the worst path between units is hdr's ``hdr_code_pend`` into ldpc with +3.79 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
+Against the unit models, the worst path between units is hdr's ``hdr_code_pend`` into ldpc with +3.73 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
 
 .. list-table::
    :header-rows: 1
@@ -80,12 +80,12 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
      - +0.93
      - -0.73
    * - hdr
-     - 25,311
+     - 26,345
      - 1
      - 0.43
      - 0.10
-     - +3.48
-     - +5.82
+     - +1.88
+     - +6.04
      - -0.76
    * - trk
      - 232,435
@@ -120,17 +120,17 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
      - +1.51
      - -0.76
    * - out
-     - 123,628
+     - 123,030
      - 7
      - 1.65
      - 0.67
-     - +2.69
-     - +2.60
+     - +2.75
+     - +2.67
      - -0.76
    * - block
-     - 2,408,743
+     - 2,409,405
      - 102
-     - 29.09
+     - 29.10
      - 12.15
      -
      - +0.69, no failing endpoint
@@ -141,6 +141,7 @@ Hold repair runs only in ``make pnr``.
 
 The worst setup path of trk as a unit is the ``dmp_seg_ready`` port into the segment scheduler.
 The worst setup path of ldpc runs from the matrix macro output into the prefetch layer register.
+The worst setup path of hdr as a unit runs from the ``ldpc_dir`` input through the code directory check (DR-59) to the ``hdr_code_pend`` output, which the port budgets give 5 ns. In the block it has +3.73 ns against the ldpc model.
 
 Timing limits
 -------------

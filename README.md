@@ -90,8 +90,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
-| Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,408,743 cells (RTL before the DR-58 fix); out with the fix +2.77 ns as a unit | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 12 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,409,405 cells | `make synth` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 13 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block without buffers (RTL before the DR-58 fix); the out netlist with the fix passes inside the RTL top | `make gl_reset GL_BUFFERS=0`, `GL_UNIT=out` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (RTL before the DR-58 fix); the out netlist of the fix inside the RTL top passes too | `make gl_test GL_BUFFERS=0`, `GL_UNIT=out` |
 
