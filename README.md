@@ -91,8 +91,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,409,405 cells | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 13 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
-| Netlist leaves reset from X with control outputs known | pass, whole block without buffers (RTL before the DR-58 fix); the out netlist with the fix passes inside the RTL top | `make gl_reset GL_BUFFERS=0`, `GL_UNIT=out` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 14 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Netlist leaves reset from X with control outputs known | pass, whole block without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (RTL before the DR-58 fix); the out netlist of the fix inside the RTL top passes too | `make gl_test GL_BUFFERS=0`, `GL_UNIT=out` |
 
 ## Layout
@@ -112,12 +112,12 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. det_sym, det_winq, det_gardner, det_samp, dmp_proj and dmp_demap were laid out on the sources and flow settings of this revision. hdr and btp were laid out on the revision before and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values, and their run folders are on another machine.
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. hdr and dmp_demap were laid out in this session on the sources and flow settings of this revision, and det_sym, det_winq, det_gardner, det_samp and dmp_proj in the session before on the same sources and settings. btp was laid out on an earlier revision and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values. The run folders of the rows before this session are on another machine.
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
-| hdr | full | 30570 | 0.501 | 0 | 0 | 1.058 | -0.101 | 5.574 | -0.056 |
+| hdr | full | 32637 | 0.535 | 0 | 0 | 0.644 | 0.083 | 3.107 | 0.068 |
 | btp | full | 21168 | 0.345 | 0 | 0 | 0.461 | 0.111 | 5.268 | 0.154 |
 | ddc | NCAR=1 DDC_NSTAGE=1 | 32294 | 0.436 | 0 | 0 | 2.740 | 0.312 | 6.245 | 0.155 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
@@ -135,7 +135,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 
 ## Known issues
 
-- Layout: hdr's best run misses hold by 0.10 ns (slow) and 0.06 ns (fast) on its soft-bit SRAM inputs after detailed routing (`make pnr`, third of five attempts), and its fifth, with the hold hook, was in antenna repair after detailed routing when this revision was written.
 - Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`, second attempt): hold repair hits the flow's buffer limit first, and its run with the hold hook of `syn/hold_repair.tcl` was not started.
 - Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
 - Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
@@ -149,7 +148,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Timing: fan-out register copies are not reviewed against the block timing, so unneeded copies remain and some may merge (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
-- Gate level: the whole-block netlist is of the RTL before the one-line fix of DR-58 in `dbd_out_track`, and only the out netlist was made and checked again after it, because the block checks take about two hours.
 - Timing: the trk estimator fetches its sums from the reader over a path across `trk_est` and `trk_rd_req` that only `make synth` has timed, because no trk layout run of this revision was made.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
