@@ -93,7 +93,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,409,405 cells | `make synth` |
 | Layout: routed, no router DRC, no negative slack at either corner | met by 14 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block without buffers | `make gl_reset GL_BUFFERS=0` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers (RTL before the DR-58 fix); the out netlist of the fix inside the RTL top passes too | `make gl_test GL_BUFFERS=0`, `GL_UNIT=out` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers, on the netlist before the fixes of DR-58 to DR-60 (the run on this revision's netlist is in Known issues) | `make gl_test GL_BUFFERS=0` |
 
 ## Layout
 
@@ -148,6 +148,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Timing: fan-out register copies are not reviewed against the block timing, so unneeded copies remain and some may merge (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
+- Gate level: `make gl_test GL_BUFFERS=0` on this revision's whole-block netlist had not finished when this revision was written, because its build takes over an hour; its last pass is on the netlist before the fixes of DR-58 to DR-60.
 - Timing: the trk estimator fetches its sums from the reader over a path across `trk_est` and `trk_rd_req` that only `make synth` has timed, because no trk layout run of this revision was made.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
