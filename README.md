@@ -91,7 +91,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,409,405 cells | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 14 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 30 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers, on the netlist before the fixes of DR-58 to DR-60 (the run on this revision's netlist is in Known issues) | `make gl_test GL_BUFFERS=0` |
 
@@ -112,7 +112,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. hdr and dmp_demap were laid out in this session on the sources and flow settings of this revision, and det_sym, det_winq, det_gardner, det_samp and dmp_proj in the session before on the same sources and settings. btp was laid out on an earlier revision and the other rows on `5837981`, with the same sources of their units and flow settings that give them the same values. The run folders of the rows before this session are on another machine.
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows from out to the end were laid out in this session on the sources and flow settings of this revision (`b2cf54a`), hdr and dmp_demap in the session before on the same sources and settings, det_sym, det_winq, det_gardner, det_samp and dmp_proj one session earlier, btp on an earlier revision and the other rows on `5837981`, with the same sources of their units and flow settings. The run folders of the rows before this session are on another machine.
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
@@ -122,34 +122,48 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | ddc | NCAR=1 DDC_NSTAGE=1 | 32294 | 0.436 | 0 | 0 | 2.740 | 0.312 | 6.245 | 0.155 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
 | mf_rrc | NCAR=2 MF_RRC_TAPS=9 | 28016 | 0.371 | 0 | 0 | 3.381 | 0.293 | 6.750 | 0.161 |
+| mf_ctl | full | 42840 | 0.877 | 0 | 0 | 2.368 | 0.385 | 3.856 | 0.188 |
 | det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
 | det_ctx | full | 19500 | 0.351 | 0 | 0 | 1.341 | 0.324 | 5.707 | 0.135 |
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
 | det_samp | full | 24787 | 0.392 | 0 | 0 | 0.378 | 0.444 | 3.025 | 0.167 |
+| det_interp | DET_POINTS=1 | 17890 | 0.208 | 0 | 0 | 1.619 | 0.297 | 5.779 | 0.186 |
+| det_acq | full | 39623 | 0.583 | 0 | 0 | 1.499 | 0.388 | 5.705 | 0.140 |
+| det_metric | full | 20270 | 0.235 | 0 | 0 | 5.128 | 0.284 | 7.163 | 0.138 |
+| det_taps | DET_TAPS=15 | 32332 | 0.370 | 0 | 0 | 2.631 | 0.421 | 6.200 | 0.156 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
 | dmp_proj | full | 13053 | 0.171 | 0 | 0 | 1.015 | 0.406 | 5.546 | 0.161 |
+| dmp_metric | full | 31796 | 0.389 | 0 | 0 | 0.630 | 0.282 | 5.377 | 0.144 |
 | dmp_demap | full | 23890 | 0.285 | 0 | 0 | 0.654 | 0.317 | 5.445 | 0.183 |
+| lre_derot | full | 14505 | 0.175 | 0 | 0 | 1.031 | 0.270 | 5.564 | 0.192 |
+| lre_weigh | full | 11909 | 0.123 | 0 | 0 | 4.721 | 0.435 | 7.034 | 0.175 |
+| lre_phase | full | 21090 | 0.229 | 0 | 0 | 3.409 | 0.412 | 6.526 | 0.168 |
+| lre_ctrl | full | 11052 | 0.120 | 0 | 0 | -0.626 | 0.408 | 2.622 | 0.180 |
+| trk_store | full | 5682 | 0.082 | 0 | 0 | -0.253 | 0.426 | 3.634 | 0.156 |
+| trk_est | full | 37846 | 0.473 | 0 | 0 | 3.945 | 0.282 | 6.673 | 0.123 |
+| trk_rd_burst | full | 17780 | 0.226 | 0 | 0 | 2.320 | 0.307 | 4.450 | 0.168 |
+| trk_rd_hdr | full | 7531 | 0.094 | 0 | 0 | 4.670 | 0.280 | 6.980 | 0.190 |
+| trk_rd_req | full | 18912 | 0.197 | 0 | 0 | 1.159 | 0.300 | 3.328 | 0.179 |
+| trk_rot | full | 23993 | 0.257 | 0 | 0 | 2.520 | 0.261 | 6.178 | 0.182 |
+| trk_wr | full | 14808 | 0.205 | 0 | 0 | 6.147 | 0.283 | 7.581 | 0.160 |
+| out | NVNO=2 NCAR=2 | 48216 | 0.905 | 0 | 0 | 0.970 | 0.472 | 5.532 | 0.137 |
 <!-- pnr table end -->
 
 ## Known issues
 
-- Layout: out (2 VNOs, 2 carriers) stops in clock-tree synthesis at +0.10 ns hold against the 0.2 ns margin (`make pnr`, second attempt): hold repair hits the flow's buffer limit first, and its run with the hold hook of `syn/hold_repair.tcl` was not started.
+- Layout: lre_ctrl misses setup by 0.626 ns and trk_store by 0.253 ns at the slow corner after detailed routing (`make pnr`, first attempt each), and lre_buf, lre_corr, trk_rd_sched and sch have no result (`make pnr`): not run to the end when this revision was written.
 - Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
 - Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
-- Layout: mf_ctl has no result (`make pnr`): its run was in antenna repair after detailed routing when this revision was written.
 - Layout: det_buf misses setup by 4.30 ns after clock-tree synthesis and stopped with congestion in the global route after timing repair (`make pnr`, second attempt), because its path from the `acq_hot` input to the `acq_ovr` output has no flop inside det_buf and gets only the 5 ns between two port budgets. In the whole block `make synth` times it with the rest of det (+0.69 ns).
-- Layout: det_taps, det_metric, det_acq, det_interp, dmp_metric and dmp_demap have no result (`make pnr`): not started, because the machine's layout time went to the runs above.
-- Layout: lre (6 runs) and trk (8 runs, none of this revision's trk) have no result (`make pnr`): not run to the end.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: fan-out register copies are not reviewed against the block timing, so unneeded copies remain and some may merge (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
-- Gate level: `make gl_test GL_BUFFERS=0` on this revision's whole-block netlist had not finished when this revision was written, because its build takes over an hour; its last pass is on the netlist before the fixes of DR-58 to DR-60.
-- Timing: the trk estimator fetches its sums from the reader over a path across `trk_est` and `trk_rd_req` that only `make synth` has timed, because no trk layout run of this revision was made.
+- Gate level: `make gl_test GL_BUFFERS=0` has not run on this revision's whole-block netlist, because its synthesis and build take about three hours beside the layouts; its last pass is on the netlist before the fixes of DR-58 to DR-60.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
 - Area: the block-power Es/N0 estimate costs trk about 45,000 cells (`make synth SYNTH_UNITS=trk`), because its squares, 44-bit power sums and products are wide.
@@ -173,5 +187,4 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Lint: `make synth` and `make pnr` print the same read_slang warnings that `syn/elab_waivers.txt` waives for `make elab` (loop indices and a function argument without a reset value), and no check reads them there.
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
-- Review: several assertions of the sch, out and ldpc checkers restate the RTL expression they check (Results, section Checkers), so they fail only when that expression is edited.
 - CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs 43 top-level scenarios of about 80 CPU seconds each.
