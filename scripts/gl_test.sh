@@ -75,10 +75,11 @@ if [ "$unit" = top ]; then
   ' dv/gl/sg13g2_cells.v >"$out/cells.v"
   cells=("$out/cells.v" dv/models/*.sv)
 
-  # one file per module of the netlist
+  # One file per module of the netlist. The copies are counted from zero in each module, so a
+  # unit's library depends on its own netlist alone and outlives a change to another unit.
   mkdir -p "$out/parts"
   awk -v dir="$out/parts" -v copies=$copies '
-    /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v" }
+    /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v"; split("", count) }
     match($0, /^ *sg13g2_[a-z0-9_]+ /) {
       cell = substr($0, 1, RSTART + RLENGTH - 2)
       $0 = cell "__" (count[cell]++ % copies) substr($0, RSTART + RLENGTH - 1)
