@@ -13,6 +13,7 @@ The block is then timed in two ways:
 * The whole block, linked from the unit netlists with every path between units through the top-level wiring, repaired and timed under an address-space limit (``SYNTH_BLOCK_MEM_GB``, 18 GB).
 
 The target refuses a unit netlist older than its sources, and ``SYNTH_UNITS=top`` redoes the block only.
+A unit or the block whose Yosys log holds a warning that ``syn/elab_waivers.txt`` and ``syn/flow_waivers.txt`` do not waive gets a FAIL line after its timing, so its netlists and figures are still written.
 It runs outside CI and takes about an hour on 3 jobs.
 
 Synthesis results
@@ -224,7 +225,8 @@ Layout report
 ``make pnr_report PNR_UNITS="a b"`` rewrites only those rows and keeps the others.
 Router DRC comes from the detailed router, unrouted nets from the database, and the worst slack per corner from OpenSTA on the extracted parasitics, against the current ``syn/constraint.sdc``.
 A run counts only if it was made from the current sources of the modules it holds and from the same flow settings, so a stale run fails the report.
-The report also fails on a missing report or figure, and, after writing the table, on a router DRC error, an unrouted net or a negative slack.
+The report also fails on a missing report or figure, on a read_slang or Yosys warning in the flow's synthesis logs (``1_1_yosys_canonicalize.log`` and ``1_2_yosys.log``) that ``syn/elab_waivers.txt`` and ``syn/flow_waivers.txt`` do not waive, and, after writing the table, on a router DRC error, an unrouted net or a negative slack.
+The flow's default ``YOSYS_FLAGS`` of ``-v 3`` keeps the read_slang messages out of these logs, so ``make pnr`` runs Yosys without it, and a run whose log lacks the read_slang summary line fails.
 
 Layout results
 --------------

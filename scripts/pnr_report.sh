@@ -19,6 +19,16 @@ for unit in $units; do
   logs=$work/logs/ihp-sg13g2/dbd_$unit/base
   results=$work/results/ihp-sg13g2/dbd_$unit/base
   reports=$work/reports/ihp-sg13g2/dbd_$unit/base
+
+  # Synthesis logs of the flow. The flow's default -v 3 leaves the read_slang messages out, so a
+  # log without the read_slang summary line cannot be checked and fails.
+  synth_logs=("$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log")
+  grep -qs '^Build succeeded: 0 errors, ' "${synth_logs[0]}" ||
+    fail "$unit" "no read_slang summary in ${synth_logs[0]}, run again with scripts/pnr.sh"
+  "$root/scripts/check_warnings.sh" "$root/syn/elab_waivers.txt" "$root/syn/flow_waivers.txt" -- \
+    "${synth_logs[@]}" >"$work/warnings.txt" ||
+    fail "$unit" "Yosys or read_slang warnings without a waiver, or a missing log, see $work/warnings.txt"
+
   for file in "$results/6_final.odb" "$results/6_final.spef" "$logs/5_2_route.json" "$logs/6_report.json"; do
     [ -f "$file" ] || fail "$unit" "missing $file"
   done

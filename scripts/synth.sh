@@ -98,6 +98,16 @@ sources_digest() {
   scripts/sources_digest.sh "rtl/$1.f"
 }
 
+# Yosys warnings without a waiver fail the unit or the block after its timing, so its netlists
+# and figures are still written.
+checked() {
+  local name=$1 out=build/synth/$1
+  shift
+  "$@"
+  scripts/check_warnings.sh syn/elab_waivers.txt syn/flow_waivers.txt -- "$out/yosys.log" >"$out/warnings.txt" ||
+    echo "FAIL $name: Yosys warnings without a waiver or no Yosys log, see $out/warnings.txt" >>"$out/summary.txt"
+}
+
 # UNITS
 synth_unit() {
   local unit=$1 out=build/synth/$1
@@ -192,13 +202,13 @@ for unit in "${units[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n
   done
-  synth_unit "$unit" &
+  checked "$unit" synth_unit "$unit" &
 done
 wait
 # The block summary also lists the unit runs it was built from.
 if [ $block = 1 ]; then
   [ ${#units[@]} -eq 0 ] && units=("${all_units[@]}")
-  synth_block
+  checked top synth_block
   units+=(top)
 fi
 

@@ -67,9 +67,9 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 | `make formal` | SymbiYosys proofs of the scheduler and output units |
 | `make mutants` | the 30 faults of `dv/mutants.tsv`, each run against its test |
 | `make model` | frequency target and decoding loss on the model |
-| `make synth` | Yosys and OpenSTA on every unit and the whole block at full size |
+| `make synth` | Yosys and OpenSTA on every unit and the whole block at full size, and fails on a Yosys warning that `syn/elab_waivers.txt` and `syn/flow_waivers.txt` do not waive |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit or sub-unit |
-| `make pnr_report` | the layout table below from the finished runs of `LAYOUT_UNITS` |
+| `make pnr_report` | the layout table below from the finished runs of `LAYOUT_UNITS`, and fails on a warning of their synthesis logs without a waiver |
 | `make gl_reset` | the synthesized netlist from X through reset in Icarus |
 | `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator |
 
@@ -184,7 +184,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
-- Lint: `make synth` and `make pnr` print the same read_slang warnings that `syn/elab_waivers.txt` waives for `make elab` (loop indices and a function argument without a reset value), and no check reads them there.
+- Lint: `make synth` fails dmp, hdr, out and sch on Yosys warnings of loop indices and a function variable that several always blocks drive (`u_fht.k` of hdr, for example), because the check pass of its synthesis runs before the unread drivers are removed. `make elab` removes them before its check and does not see them. This was found on the Yosys logs of btp, dmp, hdr, mf, out and sch from a `make synth` run of this revision, and the logs of ddc, det, lre, trk, ldpc and the block were not checked.
+- Lint: `make pnr_report` fails every layout run made before `scripts/pnr.sh` ran Yosys without the flow's `-v 3`, because those synthesis logs hold no read_slang messages to check.
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
 - CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs 43 top-level scenarios of about 80 CPU seconds each.
