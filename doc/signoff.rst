@@ -226,7 +226,7 @@ Layout report
 Router DRC comes from the detailed router, unrouted nets from the database, and the worst slack per corner from OpenSTA on the extracted parasitics, against the current ``syn/constraint.sdc``.
 A run counts only if it was made from the current sources of the modules it holds and from the same flow settings, so a stale run fails the report.
 The report also fails on a missing report or figure, on a read_slang or Yosys warning in the flow's synthesis logs (``1_1_yosys_canonicalize.log`` and ``1_2_yosys.log``) that ``syn/elab_waivers.txt`` and ``syn/flow_waivers.txt`` do not waive, and, after writing the table, on a router DRC error, an unrouted net or a negative slack.
-The flow's default ``YOSYS_FLAGS`` of ``-v 3`` keeps the read_slang messages out of these logs, so ``make pnr`` runs Yosys without it, and a run whose log lacks the read_slang summary line fails.
+The flow runs Yosys at ``-v 3``, which keeps the read_slang messages out of these logs, so the report reads the run's own sources again with the flow's read_slang options and checks that log too.
 
 Layout results
 --------------

@@ -15,10 +15,8 @@ cp -r "$root/rtl" "$root/syn" "$work/src/"
 
 cd "$work"
 export TMPDIR=/tmp
-# Yosys runs without the flow's default -v 3, which keeps the read_slang warnings out of the
-# synthesis logs that make pnr_report checks.
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/src/syn/config.mk" SRC_ROOT="$work/src" \
-  UNIT="$unit" NUM_CORES="${PNR_CORES:-$(nproc)}" YOSYS_FLAGS= "$target" >"$work/flow.log" 2>&1 || {
+  UNIT="$unit" NUM_CORES="${PNR_CORES:-$(nproc)}" "$target" >"$work/flow.log" 2>&1 || {
   tail -30 "$work/flow.log"
   echo "FAIL pnr $unit: flow stopped, see $work/flow.log"
   exit 1

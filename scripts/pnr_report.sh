@@ -20,13 +20,19 @@ for unit in $units; do
   results=$work/results/ihp-sg13g2/dbd_$unit/base
   reports=$work/reports/ihp-sg13g2/dbd_$unit/base
 
-  # Synthesis logs of the flow. The flow's default -v 3 leaves the read_slang messages out, so a
-  # log without the read_slang summary line cannot be checked and fails.
-  synth_logs=("$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log")
-  grep -qs '^Build succeeded: 0 errors, ' "${synth_logs[0]}" ||
-    fail "$unit" "no read_slang summary in ${synth_logs[0]}, run again with scripts/pnr.sh"
+  # Yosys warnings of the flow's synthesis logs. The flow runs Yosys at -v 3, which keeps the
+  # read_slang messages out of those logs, so the run's sources are read again here with the
+  # flow's read_slang options, the SRAM macros as boxes, and that log is checked as well.
+  flow() { make -s -f "$work/src/syn/config.mk" --eval "print: ; @echo \$($1)" UNIT="$unit" SRC_ROOT="$work/src" print; }
+  (cd "$work/src" && yosys -q -l "$work/read_slang.log" -p "read_slang -D SYNTHESIS --keep-hierarchy \
+    --compat=vcs --ignore-assertions $(printf -- '--blackboxed-module %s ' $(flow SRAM_MACROS)) \
+    --top dbd_$unit $(printf -- '-I%s ' $(flow VERILOG_INCLUDE_DIRS)) $(flow VERILOG_DEFINES) \
+    $(printf "%s " "$root"/dv/models/*.sv) $(flow VERILOG_FILES)") >"$work/read_slang.out" 2>&1 ||
+    fail "$unit" "read_slang could not read dbd_$unit from the run's sources, see $work/read_slang.log"
+  grep -q '^Build succeeded: 0 errors, ' "$work/read_slang.log" ||
+    fail "$unit" "no read_slang summary in $work/read_slang.log"
   "$root/scripts/check_warnings.sh" "$root/syn/elab_waivers.txt" "$root/syn/flow_waivers.txt" -- \
-    "${synth_logs[@]}" >"$work/warnings.txt" ||
+    "$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log" "$work/read_slang.log" >"$work/warnings.txt" ||
     fail "$unit" "Yosys or read_slang warnings without a waiver, or a missing log, see $work/warnings.txt"
 
   for file in "$results/6_final.odb" "$results/6_final.spef" "$logs/5_2_route.json" "$logs/6_report.json"; do
@@ -35,7 +41,6 @@ for unit in $units; do
 
   # The run must be of this revision: every source and include file that slang reads when it
   # elaborates the unit from the run's own file list, and the flow settings that apply to it.
-  flow() { make -s -f "$work/src/syn/config.mk" --eval "print: ; @echo \$($1)" UNIT="$unit" SRC_ROOT="$work/src" print; }
   deps=$work/source_deps.txt
   log=$work/source_deps.log
   rm -f "$deps"

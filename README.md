@@ -185,7 +185,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
 - Lint: `make synth` fails dmp, hdr, out and sch on Yosys warnings of loop indices and a function variable that several always blocks drive (`u_fht.k` of hdr, for example), because the check pass of its synthesis runs before the unread drivers are removed. `make elab` removes them before its check and does not see them. This was found on the Yosys logs of btp, dmp, hdr, mf, out and sch from a `make synth` run of this revision, and the logs of ddc, det, lre, trk, ldpc and the block were not checked.
-- Lint: `make pnr_report` fails every layout run made before `scripts/pnr.sh` ran Yosys without the flow's `-v 3`, because those synthesis logs hold no read_slang messages to check.
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
 - CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs 43 top-level scenarios of about 80 CPU seconds each.
