@@ -319,7 +319,7 @@ Other figures
      - 1.00 (0.60 before the read-ahead), 0.63 over a run of records.
    * - lre estimate at L0 = 96, and replay wait under a full symbol stream
      - ``make test`` (``unit lre full_stream``)
-     - 580 clocks (budget 600). Replay wait at most 193 clocks, queue peak 193 of 256.
+     - 581 clocks (budget 600). Replay wait at most 193 clocks, queue peak 193 of 256.
    * - Random traffic in checking mode, 8 VNOs and 8 carriers, 23 superframes with a reset, three carrier disables with a burst in flight and crowded headers
      - ``COVERAGE=0 scripts/run_top.sh random_north_sea`` and ``random_monsoon``
      - 212 and 185 bursts, 140 and 120 bit-exact records, and every other burst ends in an allowed drop. Drops in the phase after the reset: no detect 9 and 4, carrier disabled 1 and 1, overrun 21 and 18, header error 15 and 17, header mismatch 11 and 9, quota 3 and 4, flushed 1 and 0, bus error 1 and 1, none in plan conflict. 3 bursts per run end by a carrier disable (2 of them with END ABORT), and 19 and 16 bursts overrun after admission. Longest decoder wait 746 and 89 clocks. The figures are of the aimed headers below, on the RTL of ``5837981``.

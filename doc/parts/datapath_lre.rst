@@ -60,8 +60,8 @@ Across carriers the order follows arrival, except that a PRE run is placed as a 
 It leaves after every symbol that arrived before its last PRE symbol, and it goes ahead of the queue as soon as those have left, so later symbols wait behind it.
 det never sends a carrier's symbols between its PRE run and ``lre_est_valid``, so the carrier's earlier symbols are always out first.
 
-The estimate takes about ``sum(L0 - m0) + L0/2 + 82`` clocks from the last preamble symbol, where ``m0`` runs over 1, 9, 17 and so on up to N.
-At L0 = 96 that is 580 clocks.
+The estimate takes about ``sum(L0 - m0) + L0/2 + 83`` clocks from the last preamble symbol, where ``m0`` runs over 1, 9, 17 and so on up to N.
+At L0 = 96 that is 581 clocks.
 The engine can estimate one buffer while the other is being filled or sent.
 
 Replay bound

@@ -134,6 +134,12 @@ module dbd_lre_ctrl (
   assign rd_addr_b = corr_issue ? corr_step : index_k + 1'b1;
 
   // PIPELINE FLAGS
+  // Correlator reads are normalized and registered in cr, one clock before c1, so the lag line
+  // of the correlator loads z(k - m0) from zb instead of through the normalization. z(k) waits a
+  // clock in za_cr. The phase pass still registers its reads in p1.
+  reg cr_valid;
+  reg cr_first, cr_last;
+  reg [DBD_L0_W-1:0] cr_m0, cr_step;
   reg c2_valid, c3_valid;
   reg c1_first, c2_first, c3_first;
   reg c1_last, c2_last, c3_last, c4_last;
@@ -142,6 +148,7 @@ module dbd_lre_ctrl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cr_valid <= 1'b0;
       c1_valid <= 1'b0;
       c2_valid <= 1'b0;
       c3_valid <= 1'b0;
@@ -156,7 +163,8 @@ module dbd_lre_ctrl (
       p6_valid <= 1'b0;
       p7_valid <= 1'b0;
     end else begin
-      c1_valid <= corr_issue;
+      cr_valid <= corr_issue;
+      c1_valid <= cr_valid;
       c2_valid <= c1_valid;
       c3_valid <= c2_valid;
       c4_valid <= c3_valid;
@@ -173,10 +181,14 @@ module dbd_lre_ctrl (
   end
 
   always @(posedge clk) begin
-    c1_first <= (index_k == group_m0);
-    c1_last  <= corr_group_end;
-    c1_m0    <= group_m0;
-    c1_step  <= corr_step;
+    cr_first <= (index_k == group_m0);
+    cr_last  <= corr_group_end;
+    cr_m0    <= group_m0;
+    cr_step  <= corr_step;
+    c1_first <= cr_first;
+    c1_last  <= cr_last;
+    c1_m0    <= cr_m0;
+    c1_step  <= cr_step;
     c2_first <= c1_first;
     c2_last  <= c1_last;
     c2_m0    <= c1_m0;
@@ -195,6 +207,10 @@ module dbd_lre_ctrl (
   // NORMALIZED READS
   wire signed [LRE_WQ_W-1:0] norm_a_re;
   wire signed [LRE_WQ_W-1:0] norm_a_im;
+  wire signed [LRE_WQ_W-1:0] norm_read_b_re;
+  wire signed [LRE_WQ_W-1:0] norm_read_b_im;
+  reg signed  [LRE_WQ_W-1:0] za_cr_re;
+  reg signed  [LRE_WQ_W-1:0] za_cr_im;
 
   dbd_lre_norm u_norm_a (
       .word    (rd_data_a),
@@ -206,18 +222,31 @@ module dbd_lre_ctrl (
   dbd_lre_norm u_norm_b (
       .word    (rd_data_b),
       .exponent(exponent),
-      .wq_re   (norm_b_re),
-      .wq_im   (norm_b_im)
+      .wq_re   (norm_read_b_re),
+      .wq_im   (norm_read_b_im)
   );
 
   always @(posedge clk) begin
-    if (c1_valid || p1_valid) begin
+    if (cr_valid) begin
+      za_cr_re <= norm_a_re;
+      za_cr_im <= norm_a_im;
+    end
+    if (c1_valid) begin
+      za_re <= za_cr_re;
+      za_im <= za_cr_im;
+    end else if (p1_valid) begin
       za_re <= norm_a_re;
       za_im <= norm_a_im;
-      zb_re <= norm_b_re;
-      zb_im <= norm_b_im;
+    end
+    if (cr_valid || p1_valid) begin
+      zb_re <= norm_read_b_re;
+      zb_im <= norm_read_b_im;
     end
   end
+
+  // LAG LINE INPUT
+  assign norm_b_re = zb_re;
+  assign norm_b_im = zb_im;
 
   // STAGE CONTROLS
   reg scale_phase;
@@ -285,8 +314,8 @@ module dbd_lre_ctrl (
   ) + FREQ_ROUND;
   wire [LRE_ANGLE_W-1:0] phase_rounded = $unsigned(cordic_angle) - PHASE_OFFSET + PHASE_ROUND;
 
-  wire corr_drained = !(c1_valid || c2_valid || c3_valid || c4_valid || c5_valid || c6_valid
-      || weigh_busy);
+  wire corr_drained = !(cr_valid || c1_valid || c2_valid || c3_valid || c4_valid || c5_valid
+      || c6_valid || weigh_busy);
   wire phase_drained = !(p1_valid || p2_valid || p3_valid || p4_valid || p5_valid || p6_valid
       || p7_valid);
 

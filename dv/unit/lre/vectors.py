@@ -43,7 +43,7 @@ def special_bursts(rng):
 def estimate_clocks(l0):
     """Estimate time from the last preamble symbol, as the specification gives it."""
     half = l0 // 2
-    return sum(l0 - m0 for m0 in range(1, half + 1, 8)) + half + 82
+    return sum(l0 - m0 for m0 in range(1, half + 1, 8)) + half + 83
 
 
 # Preambles of the full stream: (clocks after the one before, carrier, L0). The first two go
