@@ -31,7 +31,7 @@ module dbd_lre_corr (
   input wire [LRE_N_W-1:0] lags;
   input signed [LRE_WQ_W-1:0] a_re;  // z(k), registered
   input signed [LRE_WQ_W-1:0] a_im;
-  input signed [LRE_WQ_W-1:0] b_re;  // z(k - m0), unregistered from the read
+  input signed [LRE_WQ_W-1:0] b_re;  // z(k - m0), registered
   input signed [LRE_WQ_W-1:0] b_im;
   input wire c1_valid;
   input wire [DBD_L0_W-1:0] c1_step;
