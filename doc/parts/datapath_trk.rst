@@ -57,6 +57,8 @@ Symbol store and credits
 
 Every HDR, PAY (data and pilot) and END symbol is written into the carrier's circular region of a 1088 x 32 store (``dbd_ram_1r1w``), 136 entries per carrier at address ``136 c + pointer``.
 PRE symbols are not stored.
+Read data leaves the store two clocks after the read address, because ``dbd_trk_store`` registers the wrapper's read word before it goes to the header correlation and the derotator.
+The macro output arrives late in the clock (7.4 ns at the slow corner), and this one register takes the place of the input register that each of the two readers had, so the clock counts of the unit are unchanged.
 The reader frees entries in stream order, one per clock, and pulses ``trk_cred_valid`` with the carrier for every entry it frees.
 Since det spends one of its 136 credits on each stored symbol, a region can never overflow.
 

@@ -72,15 +72,15 @@ module dbd_trk_rd_hdr (
   end
 
   // HEADER CORRELATION
-  // Store data is registered with its signs before any arithmetic, because the RAM output
-  // arrives late in the clock.
+  // The store registers its read word, because the RAM output arrives late in the clock, so the
+  // word reaches stage h0 two clocks after the read and the signs are registered beside it.
   wire hdr_data = read_q && (read_type_q == TRK_UNIT_HDR);
   wire hdr_bit = job_bits[read_index_q[4:0]];
   reg h0_valid;
   reg h0_first;
   reg h0_neg_a;
   reg h0_neg_b;
-  reg [TRK_STORE_W-1:0] h0_word;
+  wire [TRK_STORE_W-1:0] h0_word = store_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,7 +95,6 @@ module dbd_trk_rd_hdr (
     h0_first <= (read_index_q == 0);
     h0_neg_a <= hdr_bit ^ (read_index_q[1] ^ read_index_q[0]);
     h0_neg_b <= hdr_bit ^ read_index_q[1];
-    h0_word  <= store_rdata;
   end
 
   wire signed [TRK_Z_W-1:0] hdr_i = $signed(

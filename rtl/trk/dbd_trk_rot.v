@@ -89,13 +89,15 @@ module dbd_trk_rot (
   end
 
   // SYMBOL DELAY TO THE DEROTATOR
-  reg signed [DBD_SAMP_W-1:0] sym_i[1:5];
-  reg signed [DBD_SAMP_W-1:0] sym_q[1:5];
+  // The symbol store registers its read word, so rot_i and rot_q come one clock after rot_valid
+  // and enter the delay line at its second stage.
+  reg signed [DBD_SAMP_W-1:0] sym_i[2:5];
+  reg signed [DBD_SAMP_W-1:0] sym_q[2:5];
 
   always @(posedge clk) begin
-    sym_i[1] <= $signed(rot_i);
-    sym_q[1] <= $signed(rot_q);
-    for (s = 2; s <= 5; s = s + 1) begin
+    sym_i[2] <= $signed(rot_i);
+    sym_q[2] <= $signed(rot_q);
+    for (s = 3; s <= 5; s = s + 1) begin
       sym_i[s] <= sym_i[s-1];
       sym_q[s] <= sym_q[s-1];
     end

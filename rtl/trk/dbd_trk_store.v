@@ -46,7 +46,7 @@ module dbd_trk_store (
   input wire [TRK_STORE_W-1:0] store_wdata;
   input wire store_re;
   input wire [TRK_STORE_AW-1:0] store_raddr;
-  output wire [TRK_STORE_W-1:0] store_rdata;
+  output reg [TRK_STORE_W-1:0] store_rdata;
   input wire blk_valid;
   input wire [TRK_PHASE_W-1:0] blk_phase;
   input wire [TRK_MAG_W-1:0] blk_mag;
@@ -71,6 +71,11 @@ module dbd_trk_store (
   output reg [DBD_ESNO_W-1:0] trk_bend_esno;
 
   // SYMBOL STORE
+  // The macro read data arrives late in the clock, so the read word is registered here and
+  // store_rdata follows store_re by two clocks. This register replaces the input registers of
+  // the header correlation and the derotator.
+  wire [TRK_STORE_W-1:0] ram_rdata;
+
   dbd_ram_1r1w #(
       .DEPTH(TRK_STORE_DEPTH),
       .WIDTH(TRK_STORE_W),
@@ -79,11 +84,15 @@ module dbd_trk_store (
       .clk(clk),
       .ram_re(store_re),
       .ram_raddr(store_raddr),
-      .ram_rdata(store_rdata),
+      .ram_rdata(ram_rdata),
       .ram_we(store_we),
       .ram_waddr(store_waddr),
       .ram_wdata(store_wdata)
   );
+
+  always @(posedge clk) begin
+    store_rdata <= ram_rdata;
+  end
 
   // BLOCK FIELDS
   wire [1:0] blk_type;
