@@ -224,7 +224,7 @@ Layout report
 ``make pnr_report`` reads the final reports of every run listed in ``LAYOUT_UNITS`` of ``syn/config.mk`` into the layout table of the README.
 ``make pnr_report PNR_UNITS="a b"`` rewrites only those rows and keeps the others.
 Router DRC comes from the detailed router, unrouted nets from the database, and the worst slack per corner from OpenSTA on the extracted parasitics, against the current ``syn/constraint.sdc``.
-A run counts only if it was made from the current sources of the modules it holds and from the same flow settings, so a stale run fails the report.
+A run counts only if it was made from the current sources of the modules it holds and with the same values of every setting that ``syn/config.mk`` exports for its unit, so a stale run fails the report.
 The report also fails on a missing report or figure, on a read_slang or Yosys warning in the flow's synthesis logs (``1_1_yosys_canonicalize.log`` and ``1_2_yosys.log``) that ``syn/elab_waivers.txt`` and ``syn/flow_waivers.txt`` do not waive, and, after writing the table, on a router DRC error, an unrouted net or a negative slack.
 The flow runs Yosys at ``-v 3``, which keeps the read_slang messages out of these logs, so the report reads the run's own sources again with the flow's read_slang options and checks that log too.
 

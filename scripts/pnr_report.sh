@@ -59,11 +59,14 @@ for unit in $units; do
     cmp -s "$root/$file" "$work/src/$file" || fail "$unit" "run made from another version of $file"
   done <"$deps"
 
+  # Every variable that syn/config.mk exports, as the flow sees it for this unit, with the source
+  # folder written as @, so a setting that changes for other units only keeps the run.
   settings() {
-    awk -v unit="$unit" '/^ *export /; $1 == "LAYOUT_DEFINES_" unit || $1 == "LAYOUT_LIST_" unit || $1 == "HOLD_MARGIN_" unit
-      $1 ~ /_UNITS$/ && $1 != "LAYOUT_UNITS" { member = 0; for (i = 3; i <= NF; i++) member += $i == unit; print $1, member }' "$1"
+    make -s -f "$1/syn/config.mk" --eval 'print: ; $(foreach v,$(NAMES),$(info $(v)=$($(v))))@:' \
+      NAMES="$(sed -n 's/^ *export \([A-Z0-9_]*\) .*/\1/p' "$root/syn/config.mk" "$1/syn/config.mk" | sort -u)" \
+      UNIT="$unit" SRC_ROOT="$1" print | sed "s|$1|@|g"
   }
-  cmp -s <(settings "$root/syn/config.mk") <(settings "$work/src/syn/config.mk") ||
+  cmp -s <(settings "$root") <(settings "$work/src") ||
     fail "$unit" "run made with other flow settings in syn/config.mk"
 
   # per-corner slack and unrouted nets, in the flow's environment, against this revision's constraints;
