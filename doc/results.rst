@@ -355,6 +355,12 @@ Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq
 * The same sweeps run over the clock in which a 'no detect' drop sets DROP (``irq_drop_sweep``) and an injected SLVERR sets BUS_ERROR (``irq_bus_error_sweep``). In both, every other line is held in every clock of the sweep, one of them high.
 * ``quota_exact`` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
+Three top-level scenarios came after the CI run above, so its counts leave them out (``dv/model/dbd_model/scen_queue.py``):
+
+* ``acq_overrun_crowd``: seven 2 Msym/s carriers with W = 31 put one L0 = 96 window each into det's acquisition engine at once, three times, while the 16 Msym/s carrier 7 (W = 31, region of 240 words against a span of 80) has an empty pacer window taken first and two windows over one span (VNO 7 with a burst, VNO 6 empty) waiting behind the crowd. Both waiters overrun each time, carrier 7's lone bursts between the crowds decode, and in the third crowd a second empty window of carrier 3 is taken between the two overrunning waiters and must end as 'no detect'. Records and statistics are exact (6 overruns, 3 and 3 per VNO), and every window ends once.
+* ``lre_queue_eight``: eight 3 Msym/s carriers with L0 = 96 and aligned slots, three per carrier, so eight preambles queue at lre at once each time, with frequency offsets from -0.95 to +0.95 of the estimator range (five bursts at 0.95) and QPSK, 8PSK and 16APSK in turn. All 24 records bit-exact, no drop.
+* ``store_back_to_back``: eight 3 Msym/s carriers with 16APSK N = 6,144 bursts and no timing offset, so the payloads of adjacent carriers end in the same clock at the ADC, all eight in the first slot and pairs 16 symbols apart in the second. All 16 records bit-exact.
+
 Three top-level scenarios reset the block in mid traffic.
 In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the second burst, while the write responses of the first burst's record are held back, and the superframes after it are checked as in any scenario.
 ``reset_first_access`` and ``reset_first_setup`` reset twice in the same way. After the first reset they write ``RING_BASE`` of VNO 1, and after the second they read ``DET_ETA``, which must read 0.
@@ -398,6 +404,8 @@ The overrun abort of a burst whose admission is pending cannot happen and has no
 
 Test limits
 -----------
+
+``acq_overrun_crowd`` predicts which windows overrun from bounds on det's acquisition engine rather than from its clocks, which the specification gives only as about 2 L0 + 4W + 19 (no detection) and 2 L0 + 4W + 53 (detection) per window: each window takes 0.75 to 1.5 times that, a sample's word is written up to the ddc, mf and calendar latency after its ADC clock, and every round-robin pick and every overrun must be clear by 50 clocks (``engine_overruns`` in ``dv/model/dbd_model/scenario.py``). The model fails the scenario when one is not. With these bounds the waiting windows are reached at least 80 to 335 clocks after their oldest span word is overwritten. At the nominal engine clocks their spans are then overwritten whole in the first two crowds and in about 72 of 80 words in the third, so no window has only its oldest word overwritten, the last one the engine reads.
 
 The random scenarios check timing-dependent outcomes with some margins:
 

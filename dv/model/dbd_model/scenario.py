@@ -153,6 +153,8 @@ class Scenario:
     first_timestamp: int = 0          # added to the time base, which the testbench loads before the first line
     late_ops: list = field(default_factory=list)       # (phase, symbols after its first strobe, script lines)
     quota_vnos: list = field(default_factory=list)     # VNOs whose admissions the model decides by quota
+    engine_schedule: bool = False     # predict acquisition overruns from det's engine schedule (engine_overruns)
+    engine_log: list = field(default_factory=list)     # (carrier, window, ready, start, end, oldest word lost, overrun)
 
 
 def uw_words(table):
@@ -931,10 +933,135 @@ def admission_overruns(sc, detected, regions):
     return aborts
 
 
+ENGINE_FAST = 0.75          # fraction of the datapath note's clocks per window that the engine surely needs
+ENGINE_SLOW = 1.5           # multiple of them that it surely does not exceed, buffer waits included
+ENGINE_MARGIN = 50          # clocks by which an engine pick or an overwrite must be clear
+
+
+def engine_clocks(car, found):
+    """Bounds on the acquisition engine's clocks for one window, which needs about 2 L0 + 4W + 19 clocks without
+    and 2 L0 + 4W + 53 with a detection (det note, acquisition engine)."""
+    nominal = 2 * car.l0 + 4 * search_halfwidth(car) + (53 if found else 19)
+    return int(nominal * ENGINE_FAST), int(np.ceil(nominal * ENGINE_SLOW))
+
+
+def sample_latency(car):
+    """Clocks from the ADC clock that clock_of gives for a sample to its word write, at most."""
+    return 6 + 6 * car.decim() + mf.PIPE_LATENCY + mf.max_gap(mf.entries_needed(car.rate)) + 8
+
+
+def engine_overruns(sc, queues, regions):
+    """Opened windows that det's acquisition engine surely reaches after their oldest span word is overwritten.
+
+    queues holds per carrier its opened windows in queue order as (key, p0, arrival, clock_of, earlier, found),
+    earlier being the on-air end clock of the window two places ahead when both windows ahead may hold a burst,
+    or None, and found whether the window detects a burst when it does not overrun. The engine takes one head window at a
+    time, round robin after the carrier served last, among those whose span is written (det note). Each window
+    takes between engine_clocks bounds, so every pick is found as a range of clocks. A pick that the range
+    could change, and a window that the range leaves between overrun and not, raise ValueError.
+    Returns the keys of the windows that overrun.
+    """
+    carriers = {c.index: c for c in sc.carriers}
+    heads = {c: 0 for c in queues}
+    info = {}
+    for c, entries in queues.items():
+        car = carriers[c]
+        win = search_halfwidth(car)
+        size = regions[c][1]
+        lat = sample_latency(car)
+        for key, p0, arrival, clock_of, earlier, found in entries:
+            s0, s1 = det.span(p0, car.l0, win)
+            written = clock_of(4 * (s1 // 4) + 3)
+            ready = (max(arrival, written), max(arrival, written + lat))
+            # the oldest span word is overwritten once the word `size` words after it is written
+            lost = clock_of(4 * (s0 // 4 + size) + 3)
+            lost = (lost, lost + lat) if s0 >= 0 else (-1, -1)
+            if earlier is not None and earlier + HEADER_LATENCY + ENGINE_MARGIN > ready[0]:
+                raise ValueError('carrier %d: a detected burst may still wait in the burst slot when a window is '
+                                 'ready at clock %d, the burst two ahead ending on air at %d' % (c, ready[0], earlier))
+            info[key] = (c, ready, lost, found)
+    free = (0, 0)
+    last = None                 # the engine's round robin position after reset is not specified
+    overruns = set()
+    served = {}
+    del sc.engine_log[:]
+    order = sorted(queues)
+
+    def rr(candidates):
+        if last is None:
+            return candidates[0] if len(candidates) == 1 else None
+        return min(candidates, key=lambda c: (c - last - 1) % 8)
+
+    while any(heads[c] < len(queues[c]) for c in order):
+        waiting = [c for c in order if heads[c] < len(queues[c])]
+        ready_of = {c: info[queues[c][heads[c]][0]][1] for c in waiting}
+        t_lo = max(free[0], min(ready_of[c][0] for c in waiting))
+        t_hi = max(free[1], min(ready_of[c][1] for c in waiting))
+        # heads surely ready at the earliest pick, and heads possibly ready at the latest
+        surely = [c for c in waiting if ready_of[c][1] + ENGINE_MARGIN <= t_lo]
+        maybe = [c for c in waiting if ready_of[c][0] <= t_hi + ENGINE_MARGIN]
+        if rr(maybe) is None or (surely and rr(surely) != rr(maybe)) or (not surely and len(maybe) != 1):
+            raise ValueError('acquisition engine pick between clocks %d and %d after carrier %s, heads ready at %s' % (
+                t_lo, t_hi, last, ', '.join('%d: %d..%d' % (c, ready_of[c][0], ready_of[c][1]) for c in maybe)))
+        sure = rr(maybe)
+        c = sure
+        key = queues[c][heads[c]][0]
+        _, ready, lost, found = info[key]
+        start = (max(t_lo, ready[0]), max(t_hi, ready[1]))
+        fast, slow = engine_clocks(carriers[c], found)
+        if start[0] >= lost[1] + ENGINE_MARGIN:
+            overruns.add(key)
+            fast = 1
+        elif start[1] + slow + ENGINE_MARGIN > lost[0]:
+            raise ValueError('carrier %d window %s: engine from clock %d to %d, oldest span word overwritten at '
+                             '%d to %d' % (c, key, start[0], start[1] + slow, lost[0], lost[1]))
+        free = (start[0] + fast, start[1] + slow)
+        sc.engine_log.append((c, key, ready, start, free, lost, key in overruns))
+        served[key] = free[1]
+        heads[c] += 1
+        last = c
+    # a window leaves its queue when the engine has taken it, so the queue is full only with four not yet done
+    for c, entries in queues.items():
+        for index, (key, _, arrival, _, _, _) in enumerate(entries):
+            held = sum(1 for other in entries[:index] if served[other[0]] + ENGINE_MARGIN > arrival)
+            if held >= det.QUEUE_DEPTH:
+                raise ValueError('carrier %d window %s may meet a full queue' % (c, key))
+    return overruns
+
+
 def superframe_index(window, strobe_times, first_timestamp=0):
     """Running index of the superframe whose scan issued the window."""
     return max(n for n, time in strobe_times.items()
                if (time - FIRST_TIMESTAMP - first_timestamp) % TIME_MODULO <= window.strobe_clock)
+
+
+def engine_queues(sc, front, per_carrier, strobe_times, disabled_at, uw_table):
+    """The windows that join det's queues, per carrier in order, as engine_overruns takes them."""
+    carriers = {c.index: c for c in sc.carriers}
+    queues = {}
+    for c, windows in per_carrier.items():
+        car = carriers[c]
+        store, markers, clock_of = front[c]
+        if c in disabled_at:
+            raise ValueError('engine_overruns does not model a carrier disable')
+        entries, ends, found_before = [], [], []
+        for w in sorted(windows, key=lambda item: (item.strobe_clock, item.due, item.slot)):
+            # engine_overruns checks that no window meets a full queue
+            arrival = w.strobe_clock + max(w.due, 1) + 1
+            number = superframe_index(w, strobe_times, sc.first_timestamp)
+            p0 = det.nominal_position(markers[number], w.start, filter_delay_samples(car))
+            # A window waits while the burst of the window ahead is detected and has not started, because the burst
+            # of the window two places ahead, also detected, holds the context until its slot has ended on air.
+            # Detection is taken here without overruns, which can only clear it.
+            win = search_halfwidth(car)
+            found = det.span(p0, car.l0, win)[0] >= 0 and det.acquire(
+                store.ri, store.rq, p0, car.l0, win, uw_table[car.uwsel], sc.eta).detect
+            earlier = ends[-2] if len(ends) >= 2 and found_before[-1] and found_before[-2] else None
+            found_before.append(found)
+            ends.append(int(w.strobe_clock + (w.start + w.len + win) * car.clocks_per_symbol + pipeline_delay(car)))
+            entries.append((id(w), p0, arrival, clock_of, earlier, found))
+        queues[c] = entries
+    return queues
 
 
 def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=None):
@@ -947,6 +1074,10 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
             per_carrier.setdefault(w.car, []).append(w)
     outcomes = []
     detected = []
+    overruns = set()
+    if sc.engine_schedule:
+        overruns = engine_overruns(sc, engine_queues(sc, front, per_carrier, strobe_times, disabled_at, uw_table),
+                                   carrier_regions(sc))
     for c, windows in per_carrier.items():
         car = carriers[c]
         win = search_halfwidth(car)
@@ -970,10 +1101,10 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
 
             # a window that meets a full queue is refused on arrival
             arrival = w.strobe_clock + max(w.due, 1) + 1
-            if any(abs(leave - arrival) < CONTROL_MARGIN for leave in queued):
+            if not sc.engine_schedule and any(abs(leave - arrival) < CONTROL_MARGIN for leave in queued):
                 raise ValueError('window %d of VNO %d arrives too close to a window leaving the queue' % (
                     w.slot, w.vno))
-            if sum(1 for leave in queued if leave > arrival) >= det.QUEUE_DEPTH:
+            if not sc.engine_schedule and sum(1 for leave in queued if leave > arrival) >= det.QUEUE_DEPTH:
                 back.count(w.vno, records.EVT_DROP['plan_conflict'])
                 outcomes.append((w, 'plan_conflict'))
                 continue
@@ -983,7 +1114,7 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
                 back.count(w.vno, records.EVT_DROP['plan_conflict'])
                 outcomes.append((w, 'plan_conflict'))
                 continue
-            if det.span(p0, car.l0, win)[0] < 0:
+            if det.span(p0, car.l0, win)[0] < 0 or id(w) in overruns:
                 back.count(w.vno, records.EVT_DROP['overrun'])
                 outcomes.append((w, 'overrun'))
                 continue
@@ -1000,6 +1131,9 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
             det.collect(burst)
             detected.append((c, w, burst, store, clock_of))
 
+    if sc.engine_schedule and any(outcome == 'plan_conflict' for _, outcome in outcomes):
+        raise ValueError('windows dropped as plan conflict skip the engine, which engine_overruns does not model: %s' % (
+            ', '.join('carrier %d VNO %d slot %d' % (w.car, w.vno, w.slot) for w, o in outcomes if o == 'plan_conflict')))
     aborts = admission_overruns(sc, detected, carrier_regions(sc))
     for key, (c, w, burst, store, clock_of) in enumerate(detected):
         rec = back.burst(burst, burst.window, carriers[c], clock_of, abort=key in aborts)
@@ -1453,6 +1587,8 @@ from . import random_traffic  # noqa: E402
 SCENARIOS.update(random_traffic.SCENARIOS)
 from . import scen_irq  # noqa: E402
 SCENARIOS.update(scen_irq.SCENARIOS)
+from . import scen_queue  # noqa: E402
+SCENARIOS.update(scen_queue.SCENARIOS)
 
 
 def write_stages(out, back):
