@@ -74,6 +74,8 @@ module dbd_det_ctx (
   integer                    cd;
   integer                    cb;
   integer                    ci;
+  integer                    carrier;
+  integer                    read_car;
 
   // CONTEXTS
   reg     [    DET_PH_W-1:0] phase     [0:DBD_NCAR-1];
@@ -247,25 +249,25 @@ module dbd_det_ctx (
   reg  [DBD_NCAR-1:0] issue_hot;
 
   always @(*) begin
-    for (cs = 0; cs < DBD_NCAR; cs = cs + 1) begin
-      issue_hot[cs] = run_active ? run_car == cs[DBD_CAR_W-1:0] : sched_hot[cs];
+    for (carrier = 0; carrier < DBD_NCAR; carrier = carrier + 1) begin
+      issue_hot[carrier] = run_active ? run_car == carrier[DBD_CAR_W-1:0] : sched_hot[carrier];
     end
   end
 
-  wire run_start = !run_active && run_any && pre_cred != 2'd0;
-  wire do_issue = run_active || sched_any;
+  wire                 run_start = !run_active && run_any && pre_cred != 2'd0;
+  wire                 do_issue = run_active || sched_any;
   wire [DBD_CAR_W-1:0] do_car = run_active ? run_car : sched_pick;
-  wire do_compute = !run_active && (pick_compute != {DBD_NCAR{1'b0}});
-  wire do_send = !run_active && (pick_send != {DBD_NCAR{1'b0}});
+  wire                 do_compute = !run_active && (pick_compute != {DBD_NCAR{1'b0}});
+  wire                 do_send = !run_active && (pick_send != {DBD_NCAR{1'b0}});
 
   // ISSUE SELECTS
   // The issuing carrier's fields are taken by the one-hot issue_hot, so the encoded do_car
   // never drives the wide context muxes after the round-robin pick.
-  reg [DET_SYM_W-1:0] do_sym_full;
-  reg [DET_POS_W-1:0] do_pos;
-  reg [ DBD_L0_W-1:0] do_send_index;
-  reg [DBD_END_W-1:0] do_end;
-  reg                 do_collect;
+  reg  [DET_SYM_W-1:0] do_sym_full;
+  reg  [DET_POS_W-1:0] do_pos;
+  reg  [ DBD_L0_W-1:0] do_send_index;
+  reg  [DBD_END_W-1:0] do_end;
+  reg                  do_collect;
 
   always @(*) begin
     do_sym_full   = {DET_SYM_W{1'b0}};
@@ -385,8 +387,8 @@ module dbd_det_ctx (
   endgenerate
 
   always @(*) begin
-    for (c = 0; c < DBD_NCAR; c = c + 1) begin
-      loop_rd_slot[c*3+:3] = sym[c][2:0] + 3'd1;
+    for (read_car = 0; read_car < DBD_NCAR; read_car = read_car + 1) begin
+      loop_rd_slot[read_car*3+:3] = sym[read_car][2:0] + 3'd1;
     end
   end
 

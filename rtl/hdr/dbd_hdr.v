@@ -205,12 +205,13 @@ module dbd_hdr (
   wire fht_busy;
   wire ready_push = hdr_in && lre_sym_last;
   reg fht_started;
+  integer entry;
   wire fht_start = !fht_busy && (ready_level != 0) && !fht_started;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (c = 0; c < HDR_QUEUE; c = c + 1) begin
-        ready_car[c] <= {DBD_CAR_W{1'b0}};
+      for (entry = 0; entry < HDR_QUEUE; entry = entry + 1) begin
+        ready_car[entry] <= {DBD_CAR_W{1'b0}};
       end
       ready_wr    <= {HDR_QUEUE_W{1'b0}};
       ready_rd    <= {HDR_QUEUE_W{1'b0}};

@@ -94,6 +94,7 @@ module dbd_hdr_fht (
   // RE-ENCODE
   reg [DBD_HDR_SYMS-1:0] code;
   integer k;
+  integer pair;
 
   always @(*) begin
     for (k = 0; k < DBD_HDR_SYMS; k = k + 1) begin
@@ -112,9 +113,9 @@ module dbd_hdr_fht (
   always @(*) begin
     count_low  = {(HDR_DIST_W - 1) {1'b0}};
     count_high = {(HDR_DIST_W - 1) {1'b0}};
-    for (k = 0; k < HALF; k = k + 1) begin
-      count_low  = count_low + {{(HDR_DIST_W - 2) {1'b0}}, disagree[k]};
-      count_high = count_high + {{(HDR_DIST_W - 2) {1'b0}}, disagree[k+HALF]};
+    for (pair = 0; pair < HALF; pair = pair + 1) begin
+      count_low  = count_low + {{(HDR_DIST_W - 2) {1'b0}}, disagree[pair]};
+      count_high = count_high + {{(HDR_DIST_W - 2) {1'b0}}, disagree[pair+HALF]};
     end
   end
 

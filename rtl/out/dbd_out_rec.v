@@ -138,6 +138,9 @@ module dbd_out_rec (
   output wire builder_idle;
 
   integer                  i;
+  integer                  queue;
+  integer                  vno;
+  integer                  bit_index;
 
   // RECORD STORE
   wire    [  OUT_RM_W-1:0] store_wdata;
@@ -208,23 +211,23 @@ module dbd_out_rec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_rec_ready <= 1'b0;
-      for (i = 0; i < DBD_NVNO; i = i + 1) begin
-        q_head[i]  <= {DBD_DESC_W{1'b0}};
-        q_tail[i]  <= {DBD_DESC_W{1'b0}};
-        q_count[i] <= {(DBD_DESC_W + 1) {1'b0}};
+      for (queue = 0; queue < DBD_NVNO; queue = queue + 1) begin
+        q_head[queue]  <= {DBD_DESC_W{1'b0}};
+        q_tail[queue]  <= {DBD_DESC_W{1'b0}};
+        q_count[queue] <= {(DBD_DESC_W + 1) {1'b0}};
       end
     end else begin
       out_rec_ready <= 1'b1;
-      for (i = 0; i < DBD_NVNO; i = i + 1) begin
-        if (accept_valid && (sch_rec_vno == i[DBD_VNO_W-1:0])) q_tail[i] <= sch_rec_desc;
-        if (pop_valid && (pop_vno == i[DBD_VNO_W-1:0])) begin
-          q_head[i] <= (q_count[i] == 1) ? sch_rec_desc : next_desc[q_head[i]];
-          if (!(accept_valid && (sch_rec_vno == i[DBD_VNO_W-1:0]))) begin
-            q_count[i] <= q_count[i] - 1'b1;
+      for (queue = 0; queue < DBD_NVNO; queue = queue + 1) begin
+        if (accept_valid && (sch_rec_vno == queue[DBD_VNO_W-1:0])) q_tail[queue] <= sch_rec_desc;
+        if (pop_valid && (pop_vno == queue[DBD_VNO_W-1:0])) begin
+          q_head[queue] <= (q_count[queue] == 1) ? sch_rec_desc : next_desc[q_head[queue]];
+          if (!(accept_valid && (sch_rec_vno == queue[DBD_VNO_W-1:0]))) begin
+            q_count[queue] <= q_count[queue] - 1'b1;
           end
-        end else if (accept_valid && (sch_rec_vno == i[DBD_VNO_W-1:0])) begin
-          if (!queue_nonempty[i]) q_head[i] <= sch_rec_desc;
-          q_count[i] <= q_count[i] + 1'b1;
+        end else if (accept_valid && (sch_rec_vno == queue[DBD_VNO_W-1:0])) begin
+          if (!queue_nonempty[queue]) q_head[queue] <= sch_rec_desc;
+          q_count[queue] <= q_count[queue] + 1'b1;
         end
       end
     end
@@ -242,16 +245,16 @@ module dbd_out_rec (
   wire                 bld_free = (bld_state == OUT_BLD_IDLE) && wfifo_room && awq_room;
 
   always @(*) begin
-    for (i = 0; i < DBD_NVNO; i = i + 1) begin
-      cand_start[i] = !writing[i] && !ring_halted[i] && !axi_stop && queue_nonempty[i] &&
-                      !slot_valid[i*OUT_SLOTS+1] && ring_room[i];
-      cand[i] = (writing[i] && (ring_halted[i] || !axi_stop)) || cand_start[i];
+    for (vno = 0; vno < DBD_NVNO; vno = vno + 1) begin
+      cand_start[vno] = !writing[vno] && !ring_halted[vno] && !axi_stop && queue_nonempty[vno] &&
+                      !slot_valid[vno*OUT_SLOTS+1] && ring_room[vno];
+      cand[vno] = (writing[vno] && (ring_halted[vno] || !axi_stop)) || cand_start[vno];
     end
     pick_any = 1'b0;
     pick_vno = {DBD_VNO_W{1'b0}};
-    for (i = DBD_NVNO - 1; i >= 0; i = i - 1) begin
-      rr_index = pick_next + i[DBD_VNO_W-1:0];
-      if (OUT_VNO_FEW && (({1'b0, pick_next} + i[DBD_VNO_W:0]) >= OUT_VNO_COUNT)) begin
+    for (vno = DBD_NVNO - 1; vno >= 0; vno = vno - 1) begin
+      rr_index = pick_next + vno[DBD_VNO_W-1:0];
+      if (OUT_VNO_FEW && (({1'b0, pick_next} + vno[DBD_VNO_W:0]) >= OUT_VNO_COUNT)) begin
         rr_index = rr_index - OUT_VNO_COUNT[DBD_VNO_W-1:0];
       end
       if (cand[rr_index[OUT_VNO_IW-1:0]]) begin
@@ -426,8 +429,8 @@ module dbd_out_rec (
       default: meta_beat = {DBD_AXI_DW{1'b0}};
     endcase
     payload_slice = wordq_mem[wordq_rd][sub_index*BEAT_STEP+:DBD_AXI_DW];
-    for (i = 0; i < DBD_AXI_DW; i = i + 1) begin
-      payload_beat[i] = payload_slice[(i&~7)+7-(i&7)];
+    for (bit_index = 0; bit_index < DBD_AXI_DW; bit_index = bit_index + 1) begin
+      payload_beat[bit_index] = payload_slice[(bit_index&~7)+7-(bit_index&7)];
     end
   end
 

@@ -51,6 +51,8 @@ module dbd_out_ring (
   output reg [DBD_NVNO-1:0] ring_room;
 
   integer                    i;
+  integer                    vno;
+  integer                    ring;
 
   reg     [   OUT_IDX_W-1:0] prod    [0:DBD_NVNO-1];
   reg     [OUT_RCOUNT_W-1:0] reserved[0:DBD_NVNO-1];
@@ -70,9 +72,9 @@ module dbd_out_ring (
   reg [OUT_IDX_W-1:0] prod_next[0:DBD_NVNO-1];
 
   always @(*) begin
-    for (i = 0; i < DBD_NVNO; i = i + 1) begin
-      prod_next[i] = prod[i] + {{(OUT_IDX_W - 1) {1'b0}},
-                                rel_evt_valid && rel_evt_ok && (rel_evt_vno == i[DBD_VNO_W-1:0])};
+    for (vno = 0; vno < DBD_NVNO; vno = vno + 1) begin
+      prod_next[vno] = prod[vno] + {{(OUT_IDX_W - 1) {1'b0}},
+                                rel_evt_valid && rel_evt_ok && (rel_evt_vno == vno[DBD_VNO_W-1:0])};
     end
   end
 
@@ -91,16 +93,16 @@ module dbd_out_ring (
   reg [ DBD_NVNO-1:0] room_next;
 
   always @(*) begin
-    for (i = 0; i < DBD_NVNO; i = i + 1) begin
-      entries = {{(OUT_IDX_W + 1) {1'b0}}, 1'b1} << ring_log2[i*OUT_LOG2_W+:OUT_LOG2_W];
-      filled = prod[i] - ring_cons[i*OUT_IDX_W+:OUT_IDX_W];
-      started_filled = prod_next[i] - ring_cons[i*OUT_IDX_W+:OUT_IDX_W] +
+    for (ring = 0; ring < DBD_NVNO; ring = ring + 1) begin
+      entries = {{(OUT_IDX_W + 1) {1'b0}}, 1'b1} << ring_log2[ring*OUT_LOG2_W+:OUT_LOG2_W];
+      filled = prod[ring] - ring_cons[ring*OUT_IDX_W+:OUT_IDX_W];
+      started_filled = prod_next[ring] - ring_cons[ring*OUT_IDX_W+:OUT_IDX_W] +
                        {{(OUT_IDX_W - 2) {1'b0}},
-                        {1'b0, slot_valid[i*OUT_SLOTS]} + {1'b0, slot_valid[i*OUT_SLOTS+1]}};
-      claimed = {2'b00, filled} + {{(OUT_IDX_W + 2 - OUT_RCOUNT_W) {1'b0}}, reserved[i]} +
-                {{(OUT_IDX_W + 2 - OUT_RCOUNT_W) {1'b0}}, accepted[i]};
-      avail_next[i] = cfg_vno_en[i] && !ring_halted[i] && (claimed < entries);
-      room_next[i] = ({2'b00, started_filled} < entries);
+                        {1'b0, slot_valid[ring*OUT_SLOTS]} + {1'b0, slot_valid[ring*OUT_SLOTS+1]}};
+      claimed = {2'b00, filled} + {{(OUT_IDX_W + 2 - OUT_RCOUNT_W) {1'b0}}, reserved[ring]} +
+                {{(OUT_IDX_W + 2 - OUT_RCOUNT_W) {1'b0}}, accepted[ring]};
+      avail_next[ring] = cfg_vno_en[ring] && !ring_halted[ring] && (claimed < entries);
+      room_next[ring] = ({2'b00, started_filled} < entries);
     end
   end
 

@@ -70,6 +70,10 @@ module dbd_out_stats (
 
   integer v;
   integer k;
+  integer event_vno;
+  integer bin;
+  integer owner;
+  integer kind;
 
   reg [OUT_CNT_W-1:0] counter[0:DBD_NVNO*OUT_NCNT-1];
 
@@ -171,10 +175,10 @@ module dbd_out_stats (
 
   always @(*) begin
     drop_now = {DBD_NVNO{1'b0}};
-    for (v = 0; v < DBD_NVNO; v = v + 1) begin
+    for (event_vno = 0; event_vno < DBD_NVNO; event_vno = event_vno + 1) begin
       for (k = 0; k < OUT_NCNT; k = k + 1) begin
         add_count = 3'd0;
-        vsel = v[DBD_VNO_W-1:0];
+        vsel = event_vno[DBD_VNO_W-1:0];
         ksel = k[DBD_EVT_W-1:0];
         if (k < DBD_NEVT) begin
           add_count = {2'd0, hit(evt0_valid, evt0_vno, evt0_code, vsel, ksel)};
@@ -182,20 +186,20 @@ module dbd_out_stats (
           add_count = add_count + {2'd0, hit(evt2_valid, evt2_vno, evt2_code, vsel, ksel)};
           add_count = add_count + {2'd0, hit(evt3_valid, evt3_vno, evt3_code, vsel, ksel)};
         end
-        if (rel_valid && (rel_vno == v[DBD_VNO_W-1:0])) begin
+        if (rel_valid && (rel_vno == event_vno[DBD_VNO_W-1:0])) begin
           if ((k[DBD_EVT_W-1:0] == DBD_EVT_BUS_ERROR) && !rel_ok) add_count = add_count + 3'd1;
           if ((k[DBD_EVT_W-1:0] == DBD_EVT_RECORD) && rel_ok) add_count = add_count + 3'd1;
           if ((k[DBD_EVT_W-1:0] == DBD_EVT_CRC_FAIL) && rel_ok && !rel_crc_ok) begin
             add_count = add_count + 3'd1;
           end
         end
-        if ((k == OUT_CNT_OOO) && ooo_valid && (ooo_vno == v[DBD_VNO_W-1:0])) begin
+        if ((k == OUT_CNT_OOO) && ooo_valid && (ooo_vno == event_vno[DBD_VNO_W-1:0])) begin
           add_count = 3'd1;
         end
         if ((k[3:0] >= DBD_EVT_NO_DETECT) && (k[3:0] <= DBD_EVT_BUS_ERROR) && (add_count != 3'd0)) begin
-          drop_now[v] = 1'b1;
+          drop_now[event_vno] = 1'b1;
         end
-        count_next[v*OUT_NCNT+k] = add_count;
+        count_next[event_vno*OUT_NCNT+k] = add_count;
       end
     end
   end
@@ -214,11 +218,11 @@ module dbd_out_stats (
     if (!rst_n) begin
       inc_dstat_valid <= 1'b0;
       inc_drop        <= {DBD_NVNO{1'b0}};
-      for (v = 0; v < DBD_NVNO * OUT_NCNT; v = v + 1) inc_count[v] <= 3'd0;
+      for (bin = 0; bin < DBD_NVNO * OUT_NCNT; bin = bin + 1) inc_count[bin] <= 3'd0;
     end else begin
       inc_dstat_valid <= dstat_valid;
       inc_drop        <= drop_now;
-      for (v = 0; v < DBD_NVNO * OUT_NCNT; v = v + 1) inc_count[v] <= count_next[v];
+      for (bin = 0; bin < DBD_NVNO * OUT_NCNT; bin = bin + 1) inc_count[bin] <= count_next[bin];
     end
   end
 
@@ -231,15 +235,15 @@ module dbd_out_stats (
   reg [OUT_CNT_W-1:0] add_value[0:DBD_NVNO*OUT_NCNT-1];
 
   always @(*) begin
-    for (v = 0; v < DBD_NVNO; v = v + 1) begin
-      for (k = 0; k < OUT_NCNT; k = k + 1) begin
-        add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - 3) {1'b0}}, inc_count[v*OUT_NCNT+k]};
-        if (inc_dstat_valid && (inc_dstat_vno == v[DBD_VNO_W-1:0])) begin
-          if (k == OUT_CNT_CLOCKS) begin
-            add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - DBD_DCLK_W) {1'b0}}, inc_dstat_clocks};
+    for (owner = 0; owner < DBD_NVNO; owner = owner + 1) begin
+      for (kind = 0; kind < OUT_NCNT; kind = kind + 1) begin
+        add_value[owner*OUT_NCNT+kind] = {{(OUT_CNT_W - 3) {1'b0}}, inc_count[owner*OUT_NCNT+kind]};
+        if (inc_dstat_valid && (inc_dstat_vno == owner[DBD_VNO_W-1:0])) begin
+          if (kind == OUT_CNT_CLOCKS) begin
+            add_value[owner*OUT_NCNT+kind] = {{(OUT_CNT_W - DBD_DCLK_W) {1'b0}}, inc_dstat_clocks};
           end
-          if (k == OUT_CNT_ITERS) begin
-            add_value[v*OUT_NCNT+k] = {{(OUT_CNT_W - DBD_ITER_W) {1'b0}}, inc_dstat_iters};
+          if (kind == OUT_CNT_ITERS) begin
+            add_value[owner*OUT_NCNT+kind] = {{(OUT_CNT_W - DBD_ITER_W) {1'b0}}, inc_dstat_iters};
           end
         end
       end

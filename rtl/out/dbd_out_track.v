@@ -74,6 +74,9 @@ module dbd_out_track (
   output wire [DBD_NVNO*OUT_SLOTS-1:0] slot_valid;
 
   integer i;
+  integer vno;
+  integer ring;
+  integer desc_vno;
 
   // SLOTS, 0 OLDER
   reg [OUT_SLOTS-1:0] s_valid[0:DBD_NVNO-1];
@@ -102,14 +105,14 @@ module dbd_out_track (
   reg [DBD_VNO_W-1:0] rr_index;
 
   always @(*) begin
-    for (i = 0; i < DBD_NVNO; i = i + 1) begin
-      rel_cand[i] = s_valid[i][0] && s_all[i][0] && (s0_wait[i] == {OUT_NBURST_W{1'b0}});
+    for (vno = 0; vno < DBD_NVNO; vno = vno + 1) begin
+      rel_cand[vno] = s_valid[vno][0] && s_all[vno][0] && (s0_wait[vno] == {OUT_NBURST_W{1'b0}});
     end
     rel_any = 1'b0;
     rel_vno = {DBD_VNO_W{1'b0}};
-    for (i = DBD_NVNO - 1; i >= 0; i = i - 1) begin
-      rr_index = rel_next + i[DBD_VNO_W-1:0];
-      if (OUT_VNO_FEW && (({1'b0, rel_next} + i[DBD_VNO_W:0]) >= OUT_VNO_COUNT)) begin
+    for (vno = DBD_NVNO - 1; vno >= 0; vno = vno - 1) begin
+      rr_index = rel_next + vno[DBD_VNO_W-1:0];
+      if (OUT_VNO_FEW && (({1'b0, rel_next} + vno[DBD_VNO_W:0]) >= OUT_VNO_COUNT)) begin
         rr_index = rr_index - OUT_VNO_COUNT[DBD_VNO_W-1:0];
       end
       if (rel_cand[rr_index[OUT_VNO_IW-1:0]]) begin
@@ -137,66 +140,66 @@ module dbd_out_track (
   reg error_now;
 
   always @(*) begin
-    for (i = 0; i < DBD_NVNO; i = i + 1) begin
-      n_valid[i] = s_valid[i];
-      n_bad[i]   = s_bad[i];
-      n_all[i]   = s_all[i];
-      n_crc[i]   = s_crc[i];
-      n0_desc[i] = s0_desc[i];
-      n1_desc[i] = s1_desc[i];
-      n0_wait[i] = s0_wait[i];
-      n1_wait[i] = s1_wait[i];
+    for (ring = 0; ring < DBD_NVNO; ring = ring + 1) begin
+      n_valid[ring] = s_valid[ring];
+      n_bad[ring]   = s_bad[ring];
+      n_all[ring]   = s_all[ring];
+      n_crc[ring]   = s_crc[ring];
+      n0_desc[ring] = s0_desc[ring];
+      n1_desc[ring] = s1_desc[ring];
+      n0_wait[ring] = s0_wait[ring];
+      n1_wait[ring] = s1_wait[ring];
 
       // A response belongs to the older record while it still waits for one.
-      error_now  = resp_valid && resp_err && (resp_vno == i[DBD_VNO_W-1:0]);
-      if (resp_valid && (resp_vno == i[DBD_VNO_W-1:0])) begin
-        if (s_valid[i][0] && (s0_wait[i] != {OUT_NBURST_W{1'b0}})) begin
-          n0_wait[i] = s0_wait[i] - 1'b1;
-          if (resp_err) n_bad[i] = s_valid[i];
+      error_now     = resp_valid && resp_err && (resp_vno == ring[DBD_VNO_W-1:0]);
+      if (resp_valid && (resp_vno == ring[DBD_VNO_W-1:0])) begin
+        if (s_valid[ring][0] && (s0_wait[ring] != {OUT_NBURST_W{1'b0}})) begin
+          n0_wait[ring] = s0_wait[ring] - 1'b1;
+          if (resp_err) n_bad[ring] = s_valid[ring];
         end else begin
-          n1_wait[i] = s1_wait[i] - 1'b1;
-          if (resp_err) n_bad[i][1] = 1'b1;
+          n1_wait[ring] = s1_wait[ring] - 1'b1;
+          if (resp_err) n_bad[ring][1] = 1'b1;
         end
       end
 
       // the record being written is the newest one
-      writing_one = s_valid[i][1];
-      if (burst_valid && (burst_vno == i[DBD_VNO_W-1:0])) begin
+      writing_one = s_valid[ring][1];
+      if (burst_valid && (burst_vno == ring[DBD_VNO_W-1:0])) begin
         if (writing_one) begin
-          n1_wait[i]  = n1_wait[i] + {{(OUT_NBURST_W - 1) {1'b0}}, burst_sent};
-          n_all[i][1] = burst_last;
+          n1_wait[ring]  = n1_wait[ring] + {{(OUT_NBURST_W - 1) {1'b0}}, burst_sent};
+          n_all[ring][1] = burst_last;
         end else begin
-          n0_wait[i]  = n0_wait[i] + {{(OUT_NBURST_W - 1) {1'b0}}, burst_sent};
-          n_all[i][0] = burst_last;
+          n0_wait[ring]  = n0_wait[ring] + {{(OUT_NBURST_W - 1) {1'b0}}, burst_sent};
+          n_all[ring][0] = burst_last;
         end
       end
 
-      if (rel_any && (rel_vno == i[DBD_VNO_W-1:0])) begin
-        n_valid[i] = {1'b0, n_valid[i][1]};
-        n_bad[i]   = {1'b0, n_bad[i][1]};
-        n_all[i]   = {1'b0, n_all[i][1]};
-        n_crc[i]   = {1'b0, n_crc[i][1]};
-        n0_desc[i] = n1_desc[i];
-        n0_wait[i] = n1_wait[i];
-        n1_wait[i] = {OUT_NBURST_W{1'b0}};
+      if (rel_any && (rel_vno == ring[DBD_VNO_W-1:0])) begin
+        n_valid[ring] = {1'b0, n_valid[ring][1]};
+        n_bad[ring]   = {1'b0, n_bad[ring][1]};
+        n_all[ring]   = {1'b0, n_all[ring][1]};
+        n_crc[ring]   = {1'b0, n_crc[ring][1]};
+        n0_desc[ring] = n1_desc[ring];
+        n0_wait[ring] = n1_wait[ring];
+        n1_wait[ring] = {OUT_NBURST_W{1'b0}};
       end
 
       // A record that starts in the clock of an error response is already behind the halt.
-      if (start_valid && (start_vno == i[DBD_VNO_W-1:0])) begin
-        if (n_valid[i][0]) begin
-          n_valid[i][1] = 1'b1;
-          n_bad[i][1]   = ring_halted[i] || error_now;
-          n_all[i][1]   = 1'b0;
-          n_crc[i][1]   = start_crc_ok;
-          n1_desc[i]    = start_desc;
-          n1_wait[i]    = {OUT_NBURST_W{1'b0}};
+      if (start_valid && (start_vno == ring[DBD_VNO_W-1:0])) begin
+        if (n_valid[ring][0]) begin
+          n_valid[ring][1] = 1'b1;
+          n_bad[ring][1]   = ring_halted[ring] || error_now;
+          n_all[ring][1]   = 1'b0;
+          n_crc[ring][1]   = start_crc_ok;
+          n1_desc[ring]    = start_desc;
+          n1_wait[ring]    = {OUT_NBURST_W{1'b0}};
         end else begin
-          n_valid[i][0] = 1'b1;
-          n_bad[i][0]   = ring_halted[i] || error_now;
-          n_all[i][0]   = 1'b0;
-          n_crc[i][0]   = start_crc_ok;
-          n0_desc[i]    = start_desc;
-          n0_wait[i]    = {OUT_NBURST_W{1'b0}};
+          n_valid[ring][0] = 1'b1;
+          n_bad[ring][0]   = ring_halted[ring] || error_now;
+          n_all[ring][0]   = 1'b0;
+          n_crc[ring][0]   = start_crc_ok;
+          n0_desc[ring]    = start_desc;
+          n0_wait[ring]    = {OUT_NBURST_W{1'b0}};
         end
       end
     end
@@ -278,9 +281,9 @@ module dbd_out_track (
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < DBD_NVNO; i = i + 1) begin
-      s0_desc[i] <= n0_desc[i];
-      s1_desc[i] <= n1_desc[i];
+    for (desc_vno = 0; desc_vno < DBD_NVNO; desc_vno = desc_vno + 1) begin
+      s0_desc[desc_vno] <= n0_desc[desc_vno];
+      s1_desc[desc_vno] <= n1_desc[desc_vno];
     end
   end
 
