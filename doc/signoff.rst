@@ -284,6 +284,7 @@ These runs were made with ``make pnr`` at two or three threads, three at a time,
 * hdr, with a flow margin of 0.35 ns for every repair, stopped in clock-tree synthesis at the buffer limit (5,348 buffers, hold +0.22 ns against the 0.35 ns margin). Its next run resumed from that run's placement with the hook: the flow's repair inserted 3,773 buffers to 0.2 ns and the hook 2,515 more to 0.35 ns. The placement steps repair setup only, so the hold margin of the earlier settings did not reach them. When this note was written it was in the antenna repair that follows detailed routing, with no routing violation and one antenna violation left.
 * mf_ctl (37,665 cells at 8 carriers) and det_samp were resumed in detailed routing from their own global routes of the same sources and settings. det_samp meets every check. mf_ctl was in the same state as hdr when this note was written, with no routing violation and one antenna violation left.
 * det_buf stopped in global routing with congestion around its two 2048 x 64 macros (4,914 overflow at 30 um halos), so it now runs with the wide halo and core of sch and out. That run had no overflow in its first global route, but after clock-tree synthesis it missed setup by 4.30 ns, and the buffers of the timing repair after global routing left congestion (GRT-0116), where it stopped. The failing path runs from the ``acq_hot`` input to the ``acq_ovr`` output and has no flop inside det_buf, so the two port budgets leave it 5 ns, while the whole block times it between its real end points (section Synthesis results, det +0.69 ns). A layout run of det_buf needs a budget for such feedthrough paths (a ``set_max_delay`` with its reason) or a register on ``acq_ovr``, and neither has been made.
+* The sample buffer now registers its four answers (``fill_gnt``, ``fill_ovr``, ``acq_gnt`` and ``acq_ovr``), and det_acq and det_samp take them a clock after the check, so det_buf has no path from an input to an output. In the flow's synthesis and floorplan of det_buf at the slow corner, the four answer paths had -0.57, -0.55, -0.02 and +0.04 ns as port-to-port paths and end at the new flops with +3.49 to +3.74 ns. The worst path left is the macro's read data to ``buf_rdata``, 9.04 ns at the slow corner against the 8.50 ns that the output budget leaves (-0.54 ns). det_buf, det_acq and det_samp have not been laid out again on these sources.
 * out, sch, ldpc, lre, trk, det_taps, det_metric, det_acq, det_interp, dmp_metric and dmp_demap were not started. trk and ldpc have no run of the sources of this revision, and out has none since the fix of DR-58.
 
 Gate-level checks

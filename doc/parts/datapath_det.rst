@@ -121,6 +121,7 @@ The negative case covers a window near the first marker of an epoch, which then 
 Once the region has been filled, every word before the oldest one held is already overwritten by the first rule, so the negative test is no longer needed. Dropping it then keeps the rule exact across the wrap of the 32-bit count.
 
 The check is made in the clock of every read, and an overwritten word aborts its reader as an overrun.
+The buffer registers its answer, a grant or overwritten, so the reader sees it in the next clock, together with the word read.
 
 Software sizes each region as the longest span below plus a share of the remaining words in proportion to the carrier's symbol rate.
 The share must cover the samples that arrive while a burst waits for the estimator, about 4,900 clocks with eight L0 = 96 preambles queued.
@@ -298,8 +299,10 @@ The scheduler picks round robin over the carriers, starting after the carrier pi
 
 The order of symbols within a carrier is fixed by the rules above. The order across carriers depends on timing and is not part of the specification.
 A carrier's sample window is refilled one word at a time, round robin over carriers, in clocks without a buffer write. The acquisition engine reads only in clocks that neither writes nor refills use.
-The refill picked in a clock is registered as the request to the sample buffer (``fill_req`` with ``fill_car`` and ``fill_word``), and the buffer answers it with ``fill_gnt`` or ``fill_ovr`` in the first clock of the request without a buffer write.
-det picks a refill only in a clock in which no request is held or the held one is answered, so the pick clock of a refill is the clock before its request first shows: the clock before ``fill_req`` rises, or the clock in which the previous request is answered.
+The refill picked in a clock is registered as the request to the sample buffer (``fill_req`` with ``fill_car`` and ``fill_word``).
+The buffer checks it in the first clock of the request without a buffer write, in which the request leaves, and answers with ``fill_gnt`` or ``fill_ovr`` in the next clock.
+det picks a refill only in a clock in which no request is held or the held one leaves, so the pick clock of a refill is the clock before its request first shows: the clock before ``fill_req`` rises, or the clock in which the previous request leaves.
+The engine's reads are answered a clock after their check as well. The engine moves to its next word in every clock in which it owns the port, and a read answered as overwritten ends the window as ``OVERRUN``, even when the carrier is disabled in the clock of the answer.
 The det checker carries these signals.
 
 Disable and enable
@@ -307,7 +310,7 @@ Disable and enable
 
 In every clock in which ``cfg_car_en[c]`` is low, det ignores the samples of the carrier and returns its buffer state to the values after reset: ``nw`` is 0, the region offset is at ``cfg_car_rbase[c]`` and the region counts as not yet filled.
 Its marker entries are missed and ``E(c)`` is unset, as given above.
-A window refill of the carrier that is chosen or waiting in such a clock is answered as overwritten in the first clock without a buffer write, even when the carrier is enabled again by then, and the burst ends as the disable decides, so no ``OVERRUN`` is counted for it.
+A window refill of the carrier that is chosen or waiting in such a clock is found overwritten in the first clock without a buffer write, even when the carrier is enabled again by then, and the burst ends as the disable decides, so no ``OVERRUN`` is counted for it.
 A CAR_CTRL write whose access clock is the pick clock of a refill lowers ``cfg_car_en[c]`` in the first clock of the request, so that refill is answered as overwritten too.
 The first sample after the enable, with ``mf_count`` = 1, starts the new epoch.
 

@@ -31,6 +31,8 @@ module dbd_det_sva (
     input logic [ 29:0] fill_word,
     input logic         acq_req,
     input logic         acq_gnt,
+    input logic         acq_ovr,
+    input logic         acq_take,
     input logic [  2:0] acq_car,
     input logic [ 29:0] acq_word,
     input logic         iss_valid,
@@ -137,16 +139,23 @@ module dbd_det_sva (
   assert property (det_sym_valid && det_sym_kind == DBD_KIND_HDR |-> det_sym_last == (hdr_count[det_sym_car] == 31));
 
   // SAMPLE BUFFER READS
-  // Word indices wrap at 2^30, so a granted word is checked by its distance behind nw.
-  wire [ 2:0] gnt_car = fill_gnt ? fill_car : acq_car;
-  wire [29:0] gnt_word = fill_gnt ? fill_word : acq_word;
-  wire [29:0] gnt_dist = buf_nw[gnt_car*30+:30] - gnt_word;
-  wire [29:0] gnt_size = {18'd0, cfg_car_rsize[gnt_car*12+:12]};
+  // Word indices wrap at 2^30, so a granted word is checked by its distance behind nw. The buffer
+  // checks a read in the clock of its request and answers in the next clock, so a grant is
+  // checked against the request and buffer state of the clock before. A refill owns the port in
+  // a clock without a write, and the engine in a clock without a write or a refill request.
+  wire        fill_read = fill_req && !wr_busy;
+  wire        acq_read = acq_req && !wr_busy && !fill_req;
+  wire [ 2:0] rd_car = fill_read ? fill_car : acq_car;
+  wire [29:0] rd_word = fill_read ? fill_word : acq_word;
+  wire [29:0] rd_dist = buf_nw[rd_car*30+:30] - rd_word;
+  wire [29:0] rd_size = {18'd0, cfg_car_rsize[rd_car*12+:12]};
+  wire        rd_in_region = rd_dist != 30'd0 && rd_dist <= rd_size;
+  wire        rd_written = buf_filled[rd_car] || !rd_word[29];
 
   a_read_distance :
-  assert property (fill_gnt || acq_gnt |-> gnt_dist != 30'd0 && gnt_dist <= gnt_size);
+  assert property (fill_gnt || acq_gnt |-> $past(rd_in_region));
   a_read_before_first :
-  assert property (fill_gnt || acq_gnt |-> buf_filled[gnt_car] || !gnt_word[29]);
+  assert property (fill_gnt || acq_gnt |-> $past(rd_written));
   a_one_read :
   assert property (!(fill_gnt && acq_gnt));
   a_filled_holds :
@@ -167,11 +176,19 @@ module dbd_det_sva (
   // A refill request is registered, held while the port is written and settled in the first
   // clock without a write, so no carrier is left waiting for a word.
   a_fill_settles :
-  assert property (fill_req && !wr_busy |-> fill_gnt || fill_ovr);
+  assert property (fill_req && !wr_busy |=> fill_gnt || fill_ovr);
   a_fill_held :
   assert property (fill_req && wr_busy |=> fill_req && $stable(fill_car) && $stable(fill_word));
+  a_fill_answer :
+  assert property (fill_gnt || fill_ovr |-> $past(fill_read));
+  // The engine moves to its next word at every read it takes, so the buffer must own the port for
+  // it and grant it or find it overwritten, never not yet written.
+  a_acq_owner :
+  assert property (acq_take == acq_read);
+  a_acq_settles :
+  assert property (acq_take |=> acq_gnt || acq_ovr);
   a_acq_alone :
-  assert property (acq_gnt |-> !fill_req && !wr_busy);
+  assert property (acq_gnt |-> $past(acq_read));
 
   // GARDNER LOOP DELAY
   // The step after symbol i reads the loop output of symbol i - 7 from the ring in the clock
@@ -274,6 +291,8 @@ bind dbd_det dbd_det_sva u_det_sva (
     .fill_word       (fill_word),
     .acq_req         (acq_req),
     .acq_gnt         (acq_gnt),
+    .acq_ovr         (acq_ovr),
+    .acq_take        (u_acq.acq_take),
     .acq_car         (acq_car),
     .acq_word        (acq_word),
     .iss_valid       (iss_valid),

@@ -217,6 +217,8 @@ module dbd_det (
       .acq_hot       (acq_hot),
       .acq_gnt       (acq_gnt),
       .acq_ovr       (acq_ovr),
+      .wr_busy       (wr_busy),
+      .fill_req      (fill_req),
       .buf_rdata     (buf_rdata),
       .slot_full     (slot_full),
       .slot_write    (slot_write),

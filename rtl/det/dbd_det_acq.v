@@ -24,6 +24,8 @@ module dbd_det_acq (
     output reg  [   4*8-1:0] acq_hot,
     input  wire              acq_gnt,
     input  wire              acq_ovr,
+    input  wire              wr_busy,
+    input  wire              fill_req,
     input  wire [     127:0] buf_rdata,
     input  wire [       7:0] slot_full,
     output reg               slot_write,
@@ -335,6 +337,9 @@ module dbd_det_acq (
   end
 
   // SPAN READS, NEWEST WORD FIRST
+  // The buffer answers a read in the next clock, so the engine moves to the next word when it
+  // owns the port, which it sees from the same registers as the buffer. A read answered as
+  // overwritten ends the window, so the word it skipped to is never used.
   reg  [DET_WIDX_W-1:0] rd_word;
   reg                   rd_more;
   reg                   rd_pending;
@@ -350,6 +355,7 @@ module dbd_det_acq (
   assign acq_req  = (state == ST_RUN) && rd_more && fifo_room;
   assign acq_car  = w_car;
   assign acq_word = rd_word;
+  wire acq_take = acq_req && !wr_busy && !fill_req;
 
   wire feed_ready = (state == ST_RUN) && fifo_count != 2'd0;
   wire [DBD_CNT_W-1:0] feed_n = {fifo_word[fifo_rd], lane};
@@ -398,12 +404,12 @@ module dbd_det_acq (
       lane       <= 2'd3;
       rd_word    <= prep_s1[pick_index][DBD_CNT_W-1:2];
     end else begin
-      rd_pending <= acq_req && acq_gnt;
-      if (acq_req && acq_gnt) begin
+      rd_pending <= acq_take;
+      if (acq_take) begin
         rd_word <= rd_word - 1'b1;
         rd_more <= (rd_word != s0_word);
       end
-      if (rd_pending) begin
+      if (acq_gnt) begin
         fifo_wr <= !fifo_wr;
       end
       if (feed_ready) begin
@@ -414,7 +420,7 @@ module dbd_det_acq (
         lane    <= 2'd3;
       end
       case ({
-        rd_pending, feed_pop
+        acq_gnt, feed_pop
       })
         2'b10:   fifo_count <= fifo_count + 1'b1;
         2'b01:   fifo_count <= fifo_count - 1'b1;
@@ -424,7 +430,7 @@ module dbd_det_acq (
   end
 
   always @(posedge clk) begin
-    if (rd_pending) begin
+    if (acq_gnt) begin
       fifo_data[fifo_wr] <= buf_rdata;
       fifo_word[fifo_wr] <= rd_word + 1'b1;
     end
@@ -541,12 +547,14 @@ module dbd_det_acq (
           end
         end
         ST_RUN: begin
-          if (!cfg_car_en[w_car]) begin
-            evt_code <= DBD_EVT_CAR_DISABLED;
+          // An overwritten read was checked in the clock before, which found the carrier
+          // enabled, so it goes before a disable of this clock.
+          if (acq_ovr) begin
+            evt_code <= DBD_EVT_OVERRUN;
             drain    <= DRAIN_CLOCKS;
             state    <= ST_DRAIN;
-          end else if (acq_req && acq_ovr) begin
-            evt_code <= DBD_EVT_OVERRUN;
+          end else if (!cfg_car_en[w_car]) begin
+            evt_code <= DBD_EVT_CAR_DISABLED;
             drain    <= DRAIN_CLOCKS;
             state    <= ST_DRAIN;
           end else if (feed_last) begin

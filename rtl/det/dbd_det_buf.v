@@ -19,13 +19,13 @@ module dbd_det_buf (
     input  wire [      29:0] fill_word,
     input  wire [   4*8-1:0] fill_hot,
     output wire              wr_busy,
-    output wire              fill_gnt,
-    output wire              fill_ovr,
+    output reg               fill_gnt,
+    output reg               fill_ovr,
     input  wire              acq_req,
     input  wire [      29:0] acq_word,
     input  wire [   4*8-1:0] acq_hot,
-    output wire              acq_gnt,
-    output wire              acq_ovr,
+    output reg               acq_gnt,
+    output reg               acq_ovr,
     output wire [     127:0] buf_rdata,
     output wire [  8*30-1:0] buf_nw,
     output wire [       7:0] buf_filled,
@@ -211,12 +211,23 @@ module dbd_det_buf (
   wire acq_ok = acq_req && !acq_new && !acq_old;
 
   // The engine reads only in a clock with neither a write nor a refill request, so the port
-  // owner follows from registers alone. A refill is answered only in a clock without a write,
-  // which is the clock in which it leaves, so every request is answered exactly once.
-  assign fill_gnt = fill_ok && !wr_pending;
-  assign fill_ovr = fill_req && fill_old && !wr_pending;
-  assign acq_gnt  = acq_ok && !wr_pending && !fill_req;
-  assign acq_ovr  = acq_req && acq_old;
+  // owner follows from registers alone. A refill is checked only in a clock without a write,
+  // which is the clock in which it leaves, so every request is answered exactly once. The
+  // answers are registered and reach the readers in the clock after the check, to keep every
+  // path from a request to its answer inside one unit.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_gnt <= 1'b0;
+      fill_ovr <= 1'b0;
+      acq_gnt  <= 1'b0;
+      acq_ovr  <= 1'b0;
+    end else begin
+      fill_gnt <= fill_ok && !wr_pending;
+      fill_ovr <= fill_req && fill_old && !wr_pending;
+      acq_gnt  <= acq_ok && !wr_pending && !fill_req;
+      acq_ovr  <= acq_req && acq_old;
+    end
+  end
 
   // READ ADDRESS
   // The address does not wait for the availability checks, and a read that is not granted is never used.

@@ -63,13 +63,14 @@ module dbd_det_samp (
   // REFILL CHOICE
   // The choice is registered as the request to the buffer, which checks it in the next clock.
   // A new request is taken when none is held or the held one leaves, which it does in every
-  // clock without a buffer write. The chosen carrier is pending from the choice on, so its
-  // window cannot move before the word returns.
+  // clock without a buffer write. The buffer registers its answer, so the answer and the read
+  // word come in the clock after the request leaves, and rd_car, the request carrier a clock
+  // before, names their carrier. The chosen carrier is pending from the choice on, so its
+  // window cannot move before the answer.
   reg [DBD_CAR_W-1:0] fill_last;
   reg [DBD_CAR_W-1:0] fill_pick;
   reg                 fill_any;
   reg [DBD_CAR_W-1:0] fill_try;
-  reg                 rd_valid;
   reg [DBD_CAR_W-1:0] rd_car;
 
   always @(*) begin
@@ -118,7 +119,6 @@ module dbd_det_samp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_last <= {DBD_CAR_W{1'b0}};
-      rd_valid  <= 1'b0;
       rd_car    <= {DBD_CAR_W{1'b0}};
       ovr_valid <= 1'b0;
       ovr_car   <= {DBD_CAR_W{1'b0}};
@@ -131,17 +131,16 @@ module dbd_det_samp (
         win_word[c] <= {DET_WIDX_W{1'b0}};
       end
     end else begin
-      rd_valid  <= fill_req && fill_gnt;
       rd_car    <= fill_car;
-      ovr_valid <= fill_req && fill_ovr && active[fill_car];
-      ovr_car   <= fill_car;
+      ovr_valid <= fill_ovr && active[rd_car];
+      ovr_car   <= rd_car;
       if (fill_new) begin
         fill_last <= fill_pick;
       end
       for (c = 0; c < DBD_NCAR; c = c + 1) begin
         if (!active[c]) begin
           ovr_hold[c] <= 1'b0;
-        end else if (fill_req && fill_ovr && fill_car == c[DBD_CAR_W-1:0]) begin
+        end else if (fill_ovr && rd_car == c[DBD_CAR_W-1:0]) begin
           ovr_hold[c] <= 1'b1;
         end
         // A payload re-reads its first words after the admission wait, so the overrun check
@@ -152,9 +151,9 @@ module dbd_det_samp (
         end else if (fill_new && fill_pick == c[DBD_CAR_W-1:0]) begin
           pending[c] <= 1'b1;
           pend_hi[c] <= lo_valid[c];
-        end else if (fill_req && fill_ovr && fill_car == c[DBD_CAR_W-1:0]) begin
+        end else if (fill_ovr && rd_car == c[DBD_CAR_W-1:0]) begin
           pending[c] <= 1'b0;
-        end else if (rd_valid && rd_car == c[DBD_CAR_W-1:0]) begin
+        end else if (fill_gnt && rd_car == c[DBD_CAR_W-1:0]) begin
           pending[c] <= 1'b0;
           if (pend_hi[c]) begin
             hi_valid[c] <= 1'b1;
@@ -178,7 +177,7 @@ module dbd_det_samp (
 
   always @(posedge clk) begin
     for (k = 0; k < DBD_NCAR; k = k + 1) begin
-      if (rd_valid && rd_car == k[DBD_CAR_W-1:0]) begin
+      if (fill_gnt && rd_car == k[DBD_CAR_W-1:0]) begin
         if (pend_hi[k]) begin
           win_hi[k] <= buf_rdata;
         end else begin

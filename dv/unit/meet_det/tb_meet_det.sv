@@ -183,7 +183,7 @@ module tb_meet_det;
       if (dut.u_det_sva.fill_req && dut.u_det_sva.fill_car == 3'd2 && !dut.u_det_sva.wr_busy &&
           !held)
         break;
-      held = dut.u_det_sva.fill_req && !dut.u_det_sva.fill_gnt && !dut.u_det_sva.fill_ovr;
+      held = dut.u_det_sva.fill_req && dut.u_det_sva.wr_busy;
       if (++guard > 4000) begin
         fail("no refill of carrier 2");
         return;
@@ -194,7 +194,8 @@ module tb_meet_det;
     cfg_car_en[2] = 1'b0;
     feed_on = 1'b0;
     aimed_word = dut.u_det_sva.fill_word;
-    #1;
+    // the buffer checks the refill in this clock and answers in the next
+    tick();
     if (!dut.u_det_sva.fill_ovr || dut.u_det_sva.fill_gnt)
       fail($sformatf("refill of word %0h picked in the clock of the disable was not answered as overwritten",
                      aimed_word));

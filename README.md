@@ -156,7 +156,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Layout: lre_ctrl misses setup by 0.626 ns and trk_store by 0.253 ns at the slow corner after detailed routing (`make pnr`, first attempt each), and lre_buf, lre_corr, trk_rd_sched and sch have no result (`make pnr`): not run to the end when this revision was written.
 - Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
 - Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
-- Layout: det_buf misses setup by 4.30 ns after clock-tree synthesis and stopped with congestion in the global route after timing repair (`make pnr`, second attempt), because its path from the `acq_hot` input to the `acq_ovr` output has no flop inside det_buf and gets only the 5 ns between two port budgets. In the whole block `make synth` times it with the rest of det (+0.69 ns).
+- Layout: det_buf, det_acq and det_samp have no run of this revision's sources, because the sample buffer now registers its answers. The rows of det_acq and det_samp are of the sources before. The det_buf floorplan has no path from an input to an output and misses setup by 0.54 ns on `buf_rdata`, because the macro's read takes 9.04 ns at the slow corner against the 8.50 ns of the output budget (flow synthesis and floorplan, then OpenSTA).
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
