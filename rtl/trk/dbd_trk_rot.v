@@ -57,6 +57,8 @@ module dbd_trk_rot (
   output reg [DBD_SCALE_W-1:0] trk_seg_scale;
 
   integer s;
+  integer stage;
+  integer tap;
 
   // CONTROL DELAY LINE
   reg valid_q[1:DEPTH];
@@ -81,10 +83,10 @@ module dbd_trk_rot (
     first_q[1] <= rot_first;
     last_q[1]  <= rot_last;
     car_q[1]   <= rot_car;
-    for (s = 2; s <= DEPTH; s = s + 1) begin
-      first_q[s] <= first_q[s-1];
-      last_q[s]  <= last_q[s-1];
-      car_q[s]   <= car_q[s-1];
+    for (stage = 2; stage <= DEPTH; stage = stage + 1) begin
+      first_q[stage] <= first_q[stage-1];
+      last_q[stage]  <= last_q[stage-1];
+      car_q[stage]   <= car_q[stage-1];
     end
   end
 
@@ -97,9 +99,9 @@ module dbd_trk_rot (
   always @(posedge clk) begin
     sym_i[2] <= $signed(rot_i);
     sym_q[2] <= $signed(rot_q);
-    for (s = 3; s <= 5; s = s + 1) begin
-      sym_i[s] <= sym_i[s-1];
-      sym_q[s] <= sym_q[s-1];
+    for (tap = 3; tap <= 5; tap = tap + 1) begin
+      sym_i[tap] <= sym_i[tap-1];
+      sym_q[tap] <= sym_q[tap-1];
     end
   end
 
