@@ -184,7 +184,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
-- Lint: `make synth` fails dmp, hdr, out and sch on Yosys warnings of loop indices and a function variable that several always blocks drive (`u_fht.k` of hdr, for example), because the check pass of its synthesis runs before the unread drivers are removed. `make elab` removes them before its check and does not see them. This was found on the Yosys logs of btp, dmp, hdr, mf, out and sch from a `make synth` run of this revision, and the logs of ddc, det, lre, trk, ldpc and the block were not checked.
+- Lint: dmp, sch, det_taps, det_sym, trk_est, trk_wr and trk_rd_sched share one loop index between always blocks, which `make synth` reports as multiply driven and `syn/flow_waivers.txt` waives, because giving each block its own index would make their layout runs stale (hdr, out, det_ctx and trk_rot now have one index per block).
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
 - CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs 43 top-level scenarios of about 80 CPU seconds each.
