@@ -22,6 +22,24 @@ set_output_delay -clock clk -min 0.00 {*}$reference_option [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
 
+# SAMPLE BUFFER READ DATA
+# The det sample buffer macro drives buf_rdata straight from its read port, because det_samp and
+# det_acq load the word into their window and FIFO registers in the clock after the read, and a
+# register between would lengthen the Gardner refill, whose loop has no spare clock. The macro
+# takes 9.1 ns to its output at the slow corner, so this port splits the period between the two
+# sides instead of giving each 30%: the loads get 2.0 ns and det_buf the rest. In the whole det
+# unit (make synth) the macro paths end in the det_samp window registers with +2.28 ns and in
+# the det_acq FIFO with +2.53 ns, before wires.
+set rdata_budget 2.0
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+if {$design eq "dbd_det_buf"} {
+  set_output_delay -clock clk -max $rdata_budget {*}$reference_option [get_ports buf_rdata*]
+}
+if {$design in {dbd_det_samp dbd_det_acq}} {
+  set_input_delay -clock clk -max [expr {$clk_period - 0.25 - $rdata_budget}] {*}$reference_option \
+    [get_ports buf_rdata*]
+}
+
 # RESET
 # At block level rst_n is asynchronous and goes only to the reset synchronizer, whose
 # output is timed (recovery and removal) like any register, so the port itself is a false
