@@ -175,6 +175,12 @@ A sub-unit run gives its ports the unit port budgets, which is pessimistic where
 The port budgets are measured from the clock at one flop of the design (``-reference_pin``), because the flop at the other end of a port sits on the same balanced clock tree.
 Measured from the clock port, as in the runs before the revision of commit ``5837981``, every input needed the depth of the tree as hold delay (4,949 hold endpoints in sch), and that delay then ate the setup budget of paths from an input to an output (Design review, DR-47).
 
+One port has its own budget, as a timing exception.
+The det sample buffer macro drives ``buf_rdata`` from its read port, and det_samp and det_acq load the word in the clock after the read, because a register between would lengthen the Gardner refill, whose loop has no spare clock.
+The macro alone takes 9.1 ns to its output at the slow corner, more than the 8.5 ns that a 30% output budget leaves.
+``syn/constraint.sdc`` therefore gives the loads 2.0 ns of the period (the output delay of ``buf_rdata`` in the det_buf run) and det_buf the rest (its input delay in the det_samp and det_acq runs).
+In the whole det unit (``make synth`` of this revision, no wires) the macro paths end in the det_samp window registers with +2.28 ns and in the det_acq FIFO with +2.53 ns, after 0.67 ns and 0.42 ns of logic.
+
 Runs
 ----
 
