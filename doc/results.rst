@@ -12,9 +12,9 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``815d522``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs and a ``make synth`` run, so cores, memory and disk were shared.
-It was green in 2,001 s, or 33 minutes.
-The commits after ``815d522`` change documents only.
+We ran it on a clean clone of commit ``a7d84e1``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs and the whole-block gate-level test, so cores, memory and disk were shared.
+It was green in 2,635 s, or 44 minutes.
+The commits after ``a7d84e1`` change documents, layout settings of det_buf and the README table only.
 
 .. list-table::
    :header-rows: 1
@@ -25,24 +25,24 @@ The commits after ``815d522`` change documents only.
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (47 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (63 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (21 s).
+     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (33 s).
    * - Tests
      - ``make test``
-     - All 170 entries of ``dv/tests.txt`` pass (123 unit and back-end runs with the ``meet_*`` benches, 43 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (1,375 s).
+     - All 173 entries of ``dv/tests.txt`` pass (123 unit and back-end runs with the ``meet_*`` benches, 46 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (2,058 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 98.9% of lines (8,066 of 8,156) and 98.1% of branches (3,843 of 3,916), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (8 s).
+     - 98.9% of lines (8,092 of 8,179) and 98.2% of branches (3,853 of 3,923), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (5 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass (294 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (212 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (249 s).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (264 s).
 
-On commit ``f5c78e8`` the same run beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
+On commit ``815d522`` the same run beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -355,7 +355,7 @@ Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq
 * The same sweeps run over the clock in which a 'no detect' drop sets DROP (``irq_drop_sweep``) and an injected SLVERR sets BUS_ERROR (``irq_bus_error_sweep``). In both, every other line is held in every clock of the sweep, one of them high.
 * ``quota_exact`` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
-Three top-level scenarios came after the CI run above, so its counts leave them out (``dv/model/dbd_model/scen_queue.py``):
+Three top-level scenarios test the timing fixes of this revision in det, lre and trk (``dv/model/dbd_model/scen_queue.py``), and the CI run above includes them:
 
 * ``acq_overrun_crowd``: seven 2 Msym/s carriers with W = 31 put one L0 = 96 window each into det's acquisition engine at once, three times, while the 16 Msym/s carrier 7 (W = 31, region of 240 words against a span of 80) has an empty pacer window taken first and two windows over one span (VNO 7 with a burst, VNO 6 empty) waiting behind the crowd. Both waiters overrun each time, carrier 7's lone bursts between the crowds decode, and in the third crowd a second empty window of carrier 3 is taken between the two overrunning waiters and must end as 'no detect'. Records and statistics are exact (6 overruns, 3 and 3 per VNO), and every window ends once.
 * ``lre_queue_eight``: eight 3 Msym/s carriers with L0 = 96 and aligned slots, three per carrier, so eight preambles queue at lre at once each time, with frequency offsets from -0.95 to +0.95 of the estimator range (five bursts at 0.95) and QPSK, 8PSK and 16APSK in turn. All 24 records bit-exact, no drop.

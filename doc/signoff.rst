@@ -407,11 +407,14 @@ What they do not check
 Gate-level results
 ------------------
 
-The netlists of this revision come from the ``make synth`` run of section Synthesis results, whose RTL is unchanged from commit ``5cbae0b`` until the one-line fix of DR-58 in ``dbd_out_track``.
-On that netlist the whole block passes ``make gl_test GL_BUFFERS=0`` (``one_carrier_qpsk``, 455 checks, 8 AXI bursts and 326 APB accesses, built in 4,446 s and run in 1,917 s) and ``make gl_reset GL_BUFFERS=0`` (built in 198 s, run in 130 s), beside three layout runs and a CI run.
-After the fix, out alone was synthesized again (``make synth SYNTH_UNITS=out``, 123,821 cells, +2.77 ns) and its netlist passes ``make gl_reset GL_UNIT=out`` (built in 58 s, run in 27 s) and ``make gl_test GL_UNIT=out`` (``one_carrier_qpsk``, 455 checks, built in 3,994 s and run in 74 s) inside the RTL top.
-The whole block was not synthesized or checked again after the fix.
-Memory was not recorded for these runs.
+The netlists of this revision come from ``make synth`` runs on the RTL of commit ``8e9996a``, which later commits leave unchanged.
+ddc, mf, btp, dmp, sch and ldpc were synthesized on unchanged sources at the start of the session, and det, lre, hdr, trk and out again after their changes, and every unit netlist matches the digest of the current sources.
+On these netlists the whole block without buffers passes both checks, beside three layout runs and a CI run:
+
+* ``make gl_test GL_BUFFERS=0``: ``one_carrier_qpsk`` with 455 checks, 8 AXI bursts and 326 APB accesses, run in 2,561 s. Ten of the eleven unit libraries had been built ahead from the same unbuffered unit netlists with the same flags, so the script found their keys current, built trk and the testbench in 317 s, and the build time is not comparable with the runs below.
+* ``make gl_reset GL_BUFFERS=0 GL_MEM_GB=14``: every control output known in reset and for 64 clocks after, and the ID register read back, built in 147 s and run in 263 s.
+
+The block buffering step of ``make synth`` (``SYNTH_UNITS=top``) was stopped by the kernel for lack of memory beside the layout runs, so the gate-level checks use the top-level wiring netlist and the unbuffered unit netlists, as ``GL_BUFFERS=0`` always does.
 
 The paragraphs and table below are of earlier revisions.
 
