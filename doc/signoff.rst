@@ -20,14 +20,12 @@ Synthesis results
 -----------------
 
 The figures are the worst slack after synthesis, port buffering and electrical repair, without wires.
-They come from ``make synth`` on the RTL of this revision (unchanged since commit ``bd1f5ed``).
-Ten units were synthesized in one call with 2 jobs (``SYNTH_UNITS="ddc det mf btp trk lre ldpc dmp out sch"``) and hdr in a second call, beside three layout runs, a CI run and several test runs.
-ddc took 55 minutes of Yosys and every other unit under 15.
-The block step (``SYNTH_UNITS=top``) then ran beside three layout runs under the 18 GB limit and took 15 minutes.
-
-The column "Setup in the whole block" gives the worst path ending in each unit in the whole-block step.
-Its worst path is det's ``u_samp.win_word`` into ``fill_word`` with +0.69 ns, with no failing endpoint.
-Against the unit models, the worst path between units is hdr's ``hdr_code_pend`` into ldpc with +3.73 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
+The unit figures come from ``make synth`` on the RTL of this revision (commit ``8e9996a``).
+ddc, mf, btp, dmp, sch and ldpc have the sources of the run before and were synthesized again in one call with 2 jobs, where ddc took 35 minutes of Yosys.
+det, lre, hdr, trk and out were synthesized after this revision's changes, beside three layout runs.
+The column "Setup in the whole block" is of the revision of commit ``bd1f5ed``, because the block step of this revision was stopped by the kernel for lack of memory beside the layout runs (section Gate-level results).
+Its worst path there was det's ``u_samp.win_word`` into ``fill_word`` with +0.69 ns, with no failing endpoint. In this revision the same path is the worst of det as a unit, with +1.13 ns.
+Against the unit models of this revision (``SYNTH_BLOCK=models``, which the block step runs first), the worst path between units is the ``paddr`` input into out with +4.11 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
 
 .. list-table::
    :header-rows: 1
@@ -65,35 +63,35 @@ Against the unit models, the worst path between units is hdr's ``hdr_code_pend``
      - +2.60
      - -0.78
    * - det
-     - 413,411
+     - 411,698
      - 3
-     - 4.87
+     - 4.86
      - 1.25
-     - +0.69
+     - +1.13
      - +0.69
      - -0.81
    * - lre
-     - 193,207
+     - 192,507
      - 2
-     - 2.35
+     - 2.34
      - 0.19
-     - +1.01
+     - +1.83
      - +0.93
      - -0.73
    * - hdr
-     - 26,345
+     - 25,019
      - 1
      - 0.43
      - 0.10
-     - +1.88
+     - +2.47
      - +6.04
      - -0.76
    * - trk
-     - 232,435
+     - 232,380
      - 2
      - 2.75
      - 0.53
-     - +1.76
+     - +1.78
      - +4.12
      - -0.59
    * - dmp
