@@ -235,63 +235,28 @@ The flow runs Yosys at ``-v 3``, which keeps the read_slang messages out of thes
 Layout results
 --------------
 
-The table of the README was written by ``make pnr_report`` on copies of the sources of commit ``5837981``.
-hdr and btp were laid out on the revision before, which has the same sources for these two units.
-Their run folders are not on this machine, so their rows are kept as written then.
-The other rows were laid out on the sources of ``5837981`` with ``make pnr`` at two or three threads, three runs at a time, beside synthesis, gate-level and CI runs at a higher priority.
+The table of the README is written by ``make pnr_report`` from the final reports of each run.
+We ran ``make pnr`` at three threads, three runs at a time, on copies of this revision's sources, beside synthesis, gate-level and CI runs.
+The rows of the other units come from earlier sessions on sources that this revision leaves unchanged for them, and their run folders are on another machine, so those rows are kept as written then.
 
-btp, ddc, mf_farrow, mf_rrc, det_regs, det_ctx and dmp_stage meet every check of ``make pnr``.
+Runs of this revision:
 
-hdr is routed with no DRC violation and meets setup, but three SRAM input pins of its soft-bit RAM (``u_soft_ram``, a 256 x 32 two-port macro) miss hold after detailed routing.
-``A_ADDR[5]`` misses by 0.10 ns at the slow corner, and ``B_DIN[15]`` and ``B_DIN[7]`` by up to 0.04 ns, against a macro hold time of 0.65 ns.
-The worst hold path at the fast corner misses by 0.056 ns (the layout table of the README), and the pin it ends on was not recorded.
-The flow of these runs repairs hold with a 0.2 ns margin after global routing, on estimated wires, and has no repair after detailed routing.
-This was the third attempt at hdr (the first missed one hold path by 0.01 ns).
-A hold repair after detailed routing or a wider hold margin for that macro would be needed, and neither has been run.
+* lre_ctrl meets every check (+1.63 ns of slow setup). Its earlier run missed setup by 0.63 ns on the path from the ``rd_data_b`` input through the normalization to the ``norm_b`` outputs, which had no flop inside the sub-unit. The correlator read is now normalized and registered before the lag line, which adds one clock to the estimate (581 clocks at L0 = 96).
+* trk_store meets every check (+1.93 ns). Its earlier run missed setup by 0.25 ns on the symbol store macro's read data, which went through the bank select straight to ``store_rdata``. The store now registers the read word, and trk_rd_hdr and trk_rot drop one input register each, so trk keeps its clock counts. trk_rd_hdr, laid out again for that change, meets every check.
+* lre_corr (4 lanes), trk_rd_sched and ldpc (8 lanes, without the repair after global routing) meet every check. ldpc has the smallest hold margins of the table, +0.04 ns at both corners.
+* sch (32 descriptors) stopped in global routing at 40 um macro halos, with 13,823 overflow in the 114 um channel between two LLR buffer macros whose pin edges face each other. With 120 um halos it routes with no DRC error and meets setup, but misses hold by 0.23 ns at the slow corner and 0.10 ns at the fast one, on the data inputs of its descriptor metadata macros (64 x 32 two-port, 0.65 ns of hold). The flow's repair inserted 4,109 hold buffers to its 0.2 ns margin on estimated wires. sch is not one of ``HOLD_HOOK_UNITS``, and a run with the hold hook has not been made.
+* det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. It now has 120 um halos.
 
-det_sym (the symbol ring, about 600 cells and one 1024 x 32 two-port macro) stopped in clock-tree synthesis like out.
-Its hold repair met 427 endpoints under the margin (worst -0.49 ns, on the macro's data inputs) and stopped at the flow's buffer limit after 270 buffers, with the worst hold slack at +0.07 ns against the 0.2 ns margin.
+These units have no run of this revision's sources, because a change of this revision reaches a module they hold: det_buf, det_acq and det_samp (registered sample buffer answers), det_ctx, hdr and out (one loop index per always block), and trk_rot (symbol store register). Their README rows, where present, are of the sources before, and ``make pnr_report`` fails them as stale.
 
-out ran at 2 VNOs and 2 carriers with the platform's 40 um macro halo and a 30% core utilization, a legal design after the index changes of the ``5837981`` revision.
-It stopped in clock-tree synthesis.
-The hold repair found 6,746 endpoints under the 0.2 ns margin (worst -0.41 ns, on the data inputs of the record store macros) and stopped at the flow's limit on inserted buffers after 7,438 hold buffers, with the worst hold slack at +0.10 ns and no setup violation.
-Its earlier run, on the revision before and at 30 um halos, stopped in global routing with congestion around its 7 macros (GRT-0116, 1,114 overflow), with +0.23 ns after clock-tree synthesis.
+Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 
-In both the det_sym and the out run the buffer limit came at about a fifth of the instance count.
-A small design around a macro whose data inputs need 0.65 ns of hold therefore reaches the limit first, and the flow has no variable that raises it.
+Hold hook
+---------
 
-ldpc (8 lanes, with sources unchanged since its run) has +0.61 ns after clock-tree synthesis.
-Its global routing stopped with GRT-0183 in the reroute after repair.
-
-sch (32 descriptors) has +0.01 ns after clock-tree synthesis, and its second run stopped in global routing with congestion around its 12 macros (551 overflow).
-Both sch runs were of the revision before, whose 32-descriptor build was not a legal design, and sch has no run with the legal RTL or the wide macro halo of ``syn/config.mk``.
-
-These runs did not finish on the sources of ``5837981``:
-
-* mf_ctl was still routing when the table was written.
-* Of the 11 det runs, det_gardner and det_winq were still running, and det_taps, det_metric, det_acq, det_samp, det_buf and det_interp were not started.
-* lre (6 runs), trk (8 runs), and dmp_proj, dmp_metric and dmp_demap were not run to the end.
-
-Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration (6,310 for mf_farrow, 14,306 for dmp_stage and 16,765 for ddc in these runs), from global routes that use Metal2 and Metal3 almost alone, and clears them in four to six iterations.
-Keeping 30% of Metal2 and 20% of the upper layers free in global routing (``syn/fastroute.tcl``) moved almost no wire onto Metal4 and Metal5.
-The cause was not found.
-
-Later runs and the hold hook
-----------------------------
-
-The later runs use per-unit hold settings in ``syn/config.mk``.
 A unit of ``HOLD_HOOK_UNITS`` repairs hold to its own small margin (``HOLD_MARGIN_<unit>``) in the flow's own steps, and ``syn/hold_repair.tcl`` (``POST_CTS_TCL``) then runs one more hold repair after the clock tree, to 0.35 ns under a buffer limit of 60% of the instances.
-The other units keep the flow's repair at 0.2 ns, so their settings have the same values as in the runs above.
-These runs were made with ``make pnr`` at two or three threads, three at a time, beside CI, synthesis and gate-level runs.
-
-* det_sym, with the hook, meets every check. The flow's repair inserted 56 hold buffers and the hook 615.
-* det_gardner and dmp_proj, with the flow's settings, meet every check.
-* det_winq, with the hook, meets every check. Its flow repair to 0.05 ns found no violation, and the hook inserted 2,345 hold buffers to reach 0.35 ns. The run was resumed in detailed routing from its own clock-tree and global-route results after the machine it started on was stopped.
-* hdr, with a flow margin of 0.35 ns for every repair, stopped in clock-tree synthesis at the buffer limit (5,348 buffers, hold +0.22 ns against the 0.35 ns margin). Its next run resumed from that run's placement with the hook: the flow's repair inserted 3,773 buffers to 0.2 ns and the hook 2,515 more to 0.35 ns. The placement steps repair setup only, so the hold margin of the earlier settings did not reach them. When this note was written it was in the antenna repair that follows detailed routing, with no routing violation and one antenna violation left.
-* mf_ctl (37,665 cells at 8 carriers) and det_samp were resumed in detailed routing from their own global routes of the same sources and settings. det_samp meets every check. mf_ctl was in the same state as hdr when this note was written, with no routing violation and one antenna violation left.
-* det_buf stopped in global routing with congestion around its two 2048 x 64 macros (4,914 overflow at 30 um halos), so it now runs with the wide halo and core of sch and out. That run had no overflow in its first global route, but after clock-tree synthesis it missed setup by 4.30 ns, and the buffers of the timing repair after global routing left congestion (GRT-0116), where it stopped. The failing path runs from the ``acq_hot`` input to the ``acq_ovr`` output and has no flop inside det_buf, so the two port budgets leave it 5 ns, while the whole block times it between its real end points (section Synthesis results, det +0.69 ns). A layout run of det_buf needs a budget for such feedthrough paths (a ``set_max_delay`` with its reason) or a register on ``acq_ovr``, and neither has been made.
-* The sample buffer now registers its four answers (``fill_gnt``, ``fill_ovr``, ``acq_gnt`` and ``acq_ovr``), and det_acq and det_samp take them a clock after the check, so det_buf has no path from an input to an output. In the flow's synthesis and floorplan of det_buf at the slow corner, the four answer paths had -0.57, -0.55, -0.02 and +0.04 ns as port-to-port paths and end at the new flops with +3.49 to +3.74 ns. The worst path left is the macro's read data to ``buf_rdata``, 9.04 ns at the slow corner against the 8.50 ns that the output budget leaves (-0.54 ns). det_buf, det_acq and det_samp have not been laid out again on these sources.
-* out, sch, ldpc, lre, trk, det_taps, det_metric, det_acq, det_interp, dmp_metric and dmp_demap were not started. trk and ldpc have no run of the sources of this revision, and out has none since the fix of DR-58.
+The flow's repair stops at a fifth of the instances, and a small design around a macro whose data inputs need 0.65 ns of hold reaches that limit first (det_sym at 270 buffers, out at 7,438).
+det_sym, det_winq, hdr and out met every check with the hook in earlier sessions.
 
 Gate-level checks
 =================
