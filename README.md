@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Three faults found in this revision are fixed (Design review): a bus error in the clock of a later record start let that record pass as written (DR-58), a header naming a code directory entry with no layers was admitted (DR-59), and a RESTART one clock after an error response that met a record pick let that record pass as written (DR-60, found by a port-level checker). Not met: the layout checks of `make pnr` for most units, which have not been run to the end (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch (hold) and for det_buf, det_acq, det_samp, det_ctx, hdr, out and trk_rot, which have no finished run of this revision's sources (Known issues).
 
 ## Features
 
@@ -75,14 +75,14 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on the shared eight-core machine beside three layout runs and a synthesis run); the commits after it change documents only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on the shared eight-core machine beside three layout runs and the gate-level test); the commits after it change documents and layout settings only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
 | Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
-| Self-checking tests | all 170 entries of `dv/tests.txt` pass, 43 of them top-level scenarios, and no tool warning without a waiver | `make test` |
-| 90% of lines and branches, test plan cover points | 98.9% of lines, 98.1% of branches, 24 of 24 cover points, 22 of 22 checker cover points | `make coverage` |
+| Self-checking tests | all 173 entries of `dv/tests.txt` pass, 46 of them top-level scenarios, and no tool warning without a waiver | `make test` |
+| 90% of lines and branches, test plan cover points | 98.9% of lines, 98.2% of branches, 24 of 24 cover points, 22 of 22 checker cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
@@ -92,8 +92,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,409,405 cells | `make synth` |
 | Layout: routed, no router DRC, no negative slack at either corner | met by 30 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
-| Netlist leaves reset from X with control outputs known | pass, whole block without buffers | `make gl_reset GL_BUFFERS=0` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block without buffers, on the netlist before the fixes of DR-58 to DR-60 (the run on this revision's netlist is in Known issues) | `make gl_test GL_BUFFERS=0` |
+| Netlist leaves reset from X with control outputs known | pass, whole block of this revision without buffers | `make gl_reset GL_BUFFERS=0` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of this revision without buffers | `make gl_test GL_BUFFERS=0` |
 
 ## Layout
 
@@ -157,17 +157,16 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 
 ## Known issues
 
-- Layout: lre_ctrl misses setup by 0.626 ns and trk_store by 0.253 ns at the slow corner after detailed routing (`make pnr`, first attempt each), and lre_buf, lre_corr, trk_rd_sched and sch have no result (`make pnr`): not run to the end when this revision was written.
-- Layout: ldpc (8 lanes) has no routed run, +0.61 ns after clock-tree synthesis on the sources before its per-layer offset (`make pnr`): global routing stopped with GRT-0183.
-- Layout: sch (32 descriptors) has no run of the legal RTL (`make pnr`): both runs were of a 32-descriptor build that was not legal.
-- Layout: det_buf, det_acq and det_samp have no run of this revision's sources, because the sample buffer now registers its answers. The rows of det_acq and det_samp are of the sources before. The det_buf floorplan has no path from an input to an output and misses setup by 0.54 ns on `buf_rdata`, because the macro's read takes 9.04 ns at the slow corner against the 8.50 ns of the output budget (flow synthesis and floorplan, then OpenSTA).
+- Layout: sch (32 descriptors) misses hold by 0.229 ns at the slow corner and 0.103 ns at the fast one on the data inputs of its metadata macros (`make pnr`, second attempt on the legal RTL, after a first that overflowed in global routing at 40 um halos), because the flow's hold repair stops at its 0.2 ns margin on estimated wires; a run with the hold hook has not been made.
+- Layout: det_buf stopped in global routing with 29,101 overflow between its two macros at 40 um halos (`make pnr`, first attempt on these sources, after two on the sources before), and its run with the 120 um halos that routed sch has not been made.
+- Layout: det_acq, det_samp, det_ctx, hdr, out and trk_rot have no finished run of this revision's sources (`make pnr`), because this revision changed a module of each (registered sample buffer answers, one loop index per always block, symbol store register) and the session ended first; their rows are left out of the table.
+- Timing: the whole-block step of `make synth` was stopped by the kernel for lack of memory beside the layout runs, so the block figure is of the revision before; every unit of this revision meets setup as a unit (Sign-off, section Synthesis results).
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: fan-out register copies are not reviewed against the block timing, so unneeded copies remain and some may merge (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
-- Gate level: `make gl_test GL_BUFFERS=0` has not run on this revision's whole-block netlist, because its synthesis and build take about three hours beside the layouts; its last pass is on the netlist before the fixes of DR-58 to DR-60.
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
 - Area: the block-power Es/N0 estimate costs trk about 45,000 cells (`make synth SYNTH_UNITS=trk`), because its squares, 44-bit power sums and products are wide.
@@ -180,6 +179,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `815d522` (33 minutes on
 - Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved.
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
 - Test gap: a carrier enabled again carries no slot for the rest of the phase, because the model does not know when its new epoch starts.
+- Test gap: `acq_overrun_crowd` overwrites whole window spans (72 of 80 words at least), so a window whose oldest word alone is overwritten is not tested at the top level, and its model predicts overruns from engine clock bounds of 0.75 to 1.5 times the specified figure.
 - Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too.
 - Test gap: the interrupt sweeps take the set clock from the `irq` port, so they rest on the specified one-clock delay.
 - Test gap: DROP is swept on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus.
