@@ -23,8 +23,7 @@ The figures are the worst slack after synthesis, port buffering and electrical r
 The unit figures come from ``make synth`` on the RTL of this revision (commit ``8e9996a``).
 ddc, mf, btp, dmp, sch and ldpc have the sources of the run before and were synthesized again in one call with 2 jobs, where ddc took 35 minutes of Yosys.
 det, lre, hdr, trk and out were synthesized after this revision's changes, beside three layout runs.
-The column "Setup in the whole block" is of the revision of commit ``bd1f5ed``, because the block step of this revision was stopped by the kernel for lack of memory beside the layout runs (section Gate-level results).
-Its worst path there was det's ``u_samp.win_word`` into ``fill_word`` with +0.69 ns, with no failing endpoint. In this revision the same path is the worst of det as a unit, with +1.13 ns.
+The column "Setup in the whole block" is of the revision of commit ``bd1f5ed``. The block step of this revision (``SYNTH_UNITS=top``, under a 16 GB limit after a first attempt beside the layout runs was stopped by the kernel for lack of memory) gives +1.03 ns on 2,405,534 cells with no failing endpoint, again on det's ``u_samp.win_word`` into ``fill_word``, and per unit +5.06 (ddc), +4.00 (mf), +2.60 (btp), +1.03 (det), +1.75 (lre), +6.02 (hdr), +3.96 (trk), +4.65 (dmp), +2.74 (sch), +1.51 (ldpc) and +2.67 ns (out).
 Against the unit models of this revision (``SYNTH_BLOCK=models``, which the block step runs first), the worst path between units is the ``paddr`` input into out with +4.11 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
 
 .. list-table::
@@ -245,9 +244,10 @@ Runs of this revision:
 * trk_store meets every check (+1.93 ns). Its earlier run missed setup by 0.25 ns on the symbol store macro's read data, which went through the bank select straight to ``store_rdata``. The store now registers the read word, and trk_rd_hdr and trk_rot drop one input register each, so trk keeps its clock counts. trk_rd_hdr, laid out again for that change, meets every check.
 * lre_corr (4 lanes), trk_rd_sched and ldpc (8 lanes, without the repair after global routing) meet every check. ldpc has the smallest hold margins of the table, +0.04 ns at both corners.
 * sch (32 descriptors) stopped in global routing at 40 um macro halos, with 13,823 overflow in the 114 um channel between two LLR buffer macros whose pin edges face each other. With 120 um halos it routes with no DRC error and meets setup, but misses hold by 0.23 ns at the slow corner and 0.10 ns at the fast one, on the data inputs of its descriptor metadata macros (64 x 32 two-port, 0.65 ns of hold). The flow's repair inserted 4,109 hold buffers to its 0.2 ns margin on estimated wires. sch is not one of ``HOLD_HOOK_UNITS``, and a run with the hold hook has not been made.
+* lre_buf (32 entries) and trk_rot meet every check.
 * det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. It now has 120 um halos.
 
-These units have no run of this revision's sources, because a change of this revision reaches a module they hold: det_buf, det_acq and det_samp (registered sample buffer answers), det_ctx, hdr and out (one loop index per always block), and trk_rot (symbol store register). Their README rows, where present, are of the sources before, and ``make pnr_report`` fails them as stale.
+These units have no run of this revision's sources, because a change of this revision reaches a module they hold: det_buf, det_acq and det_samp (registered sample buffer answers), det_ctx, hdr and out (one loop index per always block). Their README rows, where present, are of the sources before, and ``make pnr_report`` fails them as stale.
 
 Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 
@@ -377,7 +377,7 @@ On these netlists the whole block without buffers passes both checks, beside thr
 * ``make gl_test GL_BUFFERS=0``: ``one_carrier_qpsk`` with 455 checks, 8 AXI bursts and 326 APB accesses, run in 2,561 s. Ten of the eleven unit libraries had been built ahead from the same unbuffered unit netlists with the same flags, so the script found their keys current, built trk and the testbench in 317 s, and the build time is not comparable with the runs below.
 * ``make gl_reset GL_BUFFERS=0 GL_MEM_GB=14``: every control output known in reset and for 64 clocks after, and the ID register read back, built in 147 s and run in 263 s.
 
-The block buffering step of ``make synth`` (``SYNTH_UNITS=top``) was stopped by the kernel for lack of memory beside the layout runs, so the gate-level checks use the top-level wiring netlist and the unbuffered unit netlists, as ``GL_BUFFERS=0`` always does.
+The gate-level checks use the top-level wiring netlist and the unbuffered unit netlists, as ``GL_BUFFERS=0`` always does.
 
 The paragraphs and table below are of earlier revisions.
 

@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch (hold) and for det_buf, det_acq, det_samp, det_ctx, hdr, out and trk_rot, which have no finished run of this revision's sources (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch (hold) and for det_buf, det_acq, det_samp, det_ctx, hdr and out, which have no finished run of this revision's sources (Known issues).
 
 ## Features
 
@@ -90,8 +90,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
-| Full-size design synthesized and timed | +0.69 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,409,405 cells | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 30 of the 39 runs (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells | `make synth` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 31 of the 32 runs of `LAYOUT_UNITS` that have a run of this revision's sources (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of this revision without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of this revision without buffers | `make gl_test GL_BUFFERS=0` |
 
@@ -112,25 +112,21 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows from out to the end were laid out in this session on the sources and flow settings of this revision (`b2cf54a`), hdr and dmp_demap in the session before on the same sources and settings, det_sym, det_winq, det_gardner, det_samp and dmp_proj one session earlier, btp on an earlier revision and the other rows on `5837981`, with the same sources of their units and flow settings. The run folders of the rows before this session are on another machine.
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, det_samp, sch and ldpc were laid out in this session on the sources of this revision, whichever of them finished, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
-| hdr | full | 32637 | 0.535 | 0 | 0 | 0.644 | 0.083 | 3.107 | 0.068 |
 | btp | full | 21168 | 0.345 | 0 | 0 | 0.461 | 0.111 | 5.268 | 0.154 |
 | ddc | NCAR=1 DDC_NSTAGE=1 | 32294 | 0.436 | 0 | 0 | 2.740 | 0.312 | 6.245 | 0.155 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
 | mf_rrc | NCAR=2 MF_RRC_TAPS=9 | 28016 | 0.371 | 0 | 0 | 3.381 | 0.293 | 6.750 | 0.161 |
 | mf_ctl | full | 42840 | 0.877 | 0 | 0 | 2.368 | 0.385 | 3.856 | 0.188 |
 | det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
-| det_ctx | full | 19500 | 0.351 | 0 | 0 | 1.341 | 0.324 | 5.707 | 0.135 |
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
-| det_samp | full | 24787 | 0.392 | 0 | 0 | 0.378 | 0.444 | 3.025 | 0.167 |
 | det_interp | DET_POINTS=1 | 17890 | 0.208 | 0 | 0 | 1.619 | 0.297 | 5.779 | 0.186 |
-| det_acq | full | 39623 | 0.583 | 0 | 0 | 1.499 | 0.388 | 5.705 | 0.140 |
 | det_metric | full | 20270 | 0.235 | 0 | 0 | 5.128 | 0.284 | 7.163 | 0.138 |
 | det_taps | DET_TAPS=15 | 32332 | 0.370 | 0 | 0 | 2.631 | 0.421 | 6.200 | 0.156 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
@@ -141,6 +137,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 | lre_weigh | full | 11909 | 0.123 | 0 | 0 | 4.721 | 0.435 | 7.034 | 0.175 |
 | lre_phase | full | 21090 | 0.229 | 0 | 0 | 3.409 | 0.412 | 6.526 | 0.168 |
 | lre_ctrl | full | 10927 | 0.120 | 0 | 0 | 1.626 | 0.418 | 5.796 | 0.176 |
+| lre_buf | LRE_BUF_DEPTH=32 | 26307 | 0.360 | 0 | 0 | 2.403 | 0.404 | 4.437 | 0.162 |
 | lre_corr | LRE_LANES=4 | 24286 | 0.287 | 0 | 0 | 3.219 | 0.422 | 6.413 | 0.179 |
 | trk_store | full | 5749 | 0.082 | 0 | 0 | 1.925 | 0.408 | 3.633 | 0.148 |
 | trk_est | full | 37846 | 0.473 | 0 | 0 | 3.945 | 0.282 | 6.673 | 0.123 |
@@ -148,19 +145,17 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 | trk_rd_burst | full | 17780 | 0.226 | 0 | 0 | 2.320 | 0.307 | 4.450 | 0.168 |
 | trk_rd_hdr | full | 7437 | 0.091 | 0 | 0 | 3.509 | 0.298 | 6.554 | 0.184 |
 | trk_rd_req | full | 18912 | 0.197 | 0 | 0 | 1.159 | 0.300 | 3.328 | 0.179 |
-| trk_rot | full | 23993 | 0.257 | 0 | 0 | 2.520 | 0.261 | 6.178 | 0.182 |
+| trk_rot | full | 23899 | 0.254 | 0 | 0 | 3.106 | 0.282 | 6.389 | 0.147 |
 | trk_wr | full | 14808 | 0.205 | 0 | 0 | 6.147 | 0.283 | 7.581 | 0.160 |
 | sch | NDESC=32 | 31653 | 0.558 | 0 | 0 | 1.010 | -0.229 | 4.212 | -0.103 |
 | ldpc | LDPC_LANES=8 | 36443 | 0.596 | 0 | 0 | 0.272 | 0.039 | 5.456 | 0.045 |
-| out | NVNO=2 NCAR=2 | 48216 | 0.905 | 0 | 0 | 0.970 | 0.472 | 5.532 | 0.137 |
 <!-- pnr table end -->
 
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.229 ns at the slow corner and 0.103 ns at the fast one on the data inputs of its metadata macros (`make pnr`, second attempt on the legal RTL, after a first that overflowed in global routing at 40 um halos), because the flow's hold repair stops at its 0.2 ns margin on estimated wires; a run with the hold hook has not been made.
 - Layout: det_buf stopped in global routing with 29,101 overflow between its two macros at 40 um halos (`make pnr`, first attempt on these sources, after two on the sources before), and its run with the 120 um halos that routed sch has not been made.
-- Layout: det_acq, det_samp, det_ctx, hdr, out and trk_rot have no finished run of this revision's sources (`make pnr`), because this revision changed a module of each (registered sample buffer answers, one loop index per always block, symbol store register) and the session ended first; their rows are left out of the table.
-- Timing: the whole-block step of `make synth` was stopped by the kernel for lack of memory beside the layout runs, so the block figure is of the revision before; every unit of this revision meets setup as a unit (Sign-off, section Synthesis results).
+- Layout: det_acq, det_samp, det_ctx, hdr and out have no finished run of this revision's sources (`make pnr`), because this revision changed a module of each (registered sample buffer answers, one loop index per always block) and the session ended first; their rows are left out of the table.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
