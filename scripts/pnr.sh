@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Take one unit through the OpenROAD flow from a snapshot of the sources: scripts/pnr.sh UNIT [TARGET]
+# PNR_RESUME=1 keeps the run folder and its snapshot, so a stopped run goes on from its last
+# finished stage.
 set -euo pipefail
 unit=$1
 target=${2:-finish}
@@ -9,9 +11,14 @@ work=$root/build/pnr/$unit
   { echo "FAIL pnr: no file list rtl/$unit.f and no LAYOUT_LIST_$unit in syn/config.mk"; exit 1; }
 
 # snapshot, so edits made during the run do not reach it
-rm -rf "$work"
-mkdir -p "$work/src"
-cp -r "$root/rtl" "$root/syn" "$work/src/"
+if [ "${PNR_RESUME:-0}" = 1 ]; then
+  [ -d "$work/src/rtl" ] || { echo "FAIL pnr $unit: PNR_RESUME=1 and no snapshot in $work/src"; exit 1; }
+  [ -f "$work/flow.log" ] && mv "$work/flow.log" "$work/flow.$(date +%s).log"
+else
+  rm -rf "$work"
+  mkdir -p "$work/src"
+  cp -r "$root/rtl" "$root/syn" "$work/src/"
+fi
 
 cd "$work"
 export TMPDIR=/tmp
