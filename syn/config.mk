@@ -152,11 +152,19 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0.2)
 # margin on global-route wires and missed it by 0.10 ns on three inputs of its soft-bit macro after
 # detailed routing, and its flow repair to 0.35 ns stopped at the buffer limit, so it keeps the
 # flow's margin and takes the wider one from the same hook.
-HOLD_HOOK_UNITS = det_sym out hdr det_winq
+# sch met hold with the 0.2 ns margin at the clock tree and after global routing, and missed it by
+# 0.23 ns after detailed routing on the data inputs of its metadata macros, where the routed clock
+# latency of the register tree came out 0.36 ns lower, against the macro tree, than the placement
+# estimate. Its hook keeps the flow's margin and repairs the paths into the macros under 0.5 ns of
+# hold uncertainty at the macro clock pins (785 more buffers on the earlier clock-tree result).
+HOLD_HOOK_UNITS = det_sym out hdr det_winq sch
 HOLD_MARGIN_det_sym = 0.05
 HOLD_MARGIN_det_winq = 0.05
 HOLD_MARGIN_out = 0.05
-export HOLD_HOOK_MARGIN = 0.35
+HOLD_HOOK_MARGIN_sch = 0.2
+HOLD_MACRO_UNCERTAINTY_sch = 0.5
+export HOLD_HOOK_MARGIN = $(or $(HOLD_HOOK_MARGIN_$(UNIT)),0.35)
+export HOLD_HOOK_MACRO_UNCERTAINTY = $(HOLD_MACRO_UNCERTAINTY_$(UNIT))
 export HOLD_HOOK_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(if $(filter $(UNIT),$(HOLD_HOOK_UNITS)),$(SRC_ROOT)/syn/hold_repair.tcl)
 export TNS_END_PERCENT = 100
