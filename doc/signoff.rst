@@ -258,6 +258,13 @@ A unit of ``HOLD_HOOK_UNITS`` repairs hold to its own small margin (``HOLD_MARGI
 The flow's repair stops at a fifth of the instances, and a small design around a macro whose data inputs need 0.65 ns of hold reaches that limit first (det_sym at 270 buffers, out at 7,438).
 det_sym, det_winq, hdr and out met every check with the hook in earlier sessions.
 
+sch needs the hook for another reason.
+Its flow repair met the 0.2 ns margin at the clock tree and after global routing, and yet the routed run missed hold by 0.23 ns on the data inputs of its metadata macros.
+On those paths the launching flop hangs on the register clock tree and the macro on the macro clock tree, which the clock tree step balances with delay buffers.
+The placement estimate put the register tree 0.36 ns later against the macro tree than the routed wires did (launch 2.90 ns and capture 2.58 ns estimated, 1.58 ns and 1.62 ns routed), so the slack of every path into a macro fell by about that much.
+For sch the hook keeps the flow's 0.2 ns margin and sets a hold uncertainty of 0.5 ns on the macro clock pins (``HOLD_MACRO_UNCERTAINTY_sch``) while it repairs, which gives the paths into the macros 0.45 ns more than the others, and it removes that uncertainty again, so later steps and the sign-off check time against ``syn/constraint.sdc``.
+On the clock-tree result of the earlier run this added 785 buffers.
+
 Gate-level checks
 =================
 
