@@ -179,9 +179,11 @@ export PLACE_DENSITY ?= 0.60
 # At 40 um halos the macro placer put two of the sch LLR buffer macros pin edge to pin edge with a
 # 114 um channel between them, and global routing overflowed along it (13,823 overflow, GRT-0116),
 # so sch gets 120 um halos and every channel between facing pin edges is 240 um wide. det_buf
-# overflowed the same way between its two 2048 x 64 macros (29,101 overflow at 40 um).
+# overflowed the same way between its two 2048 x 64 macros (29,101 overflow at 40 um), and out
+# (73 overflow at 40 um) in the channels between its record store macros and the core edge.
 MACRO_HALO_sch = 120 120
 MACRO_HALO_det_buf = 120 120
+MACRO_HALO_out = 120 120
 export MACRO_PLACE_HALO = $(or $(MACRO_HALO_$(UNIT)),$(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),40 40,30 30))
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1
