@@ -361,6 +361,28 @@ Three top-level scenarios test the timing fixes of this revision in det, lre and
 * ``lre_queue_eight``: eight 3 Msym/s carriers with L0 = 96 and aligned slots, three per carrier, so eight preambles queue at lre at once each time, with frequency offsets from -0.95 to +0.95 of the estimator range (five bursts at 0.95) and QPSK, 8PSK and 16APSK in turn. All 24 records bit-exact, no drop.
 * ``store_back_to_back``: eight 3 Msym/s carriers with 16APSK N = 6,144 bursts and no timing offset, so the payloads of adjacent carriers end in the same clock at the ADC, all eight in the first slot and pairs 16 symbols apart in the second. All 16 records bit-exact.
 
+``acq_overrun_edge`` (``dv/model/dbd_model/scen_overrun.py``) tests the edge of the overwritten-word check for acquisition windows.
+Its four 0.25 Msym/s carriers use W = 2, two with L0 = 32 (spans of 19 words) and two with L0 = 64 (35 words), so a span covers the same number of words at every alignment.
+Each carrier has an empty window and then a window with a 16APSK burst 101 symbols later, so the two spans of a carrier start in different lanes of a word (lanes 0 and 2 in this stimulus). The carriers are 8 symbols apart, so the engine takes every window alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Carriers
+     - Region
+     - Buffer state when the engine reads the span
+     - Outcome
+   * - 0 (L0 = 32), 2 (L0 = 64)
+     - one word less than the span
+     - the write that completes the span has overwritten its oldest word, and the next word is overwritten 640 clocks later
+     - 'overrun', both windows
+   * - 1 (L0 = 32), 3 (L0 = 64)
+     - exactly the span
+     - nothing overwritten, the oldest word is lost 640 clocks after the span is written
+     - a record (burst) and 'no detect' (empty)
+
+Records and statistics are exact (2 overruns per VNO of carriers 0 and 2, a record and a 'no detect' per VNO of carriers 1 and 3). The run passed with 583 checks (``scripts/run_top.sh acq_overrun_edge``, about 25 s of simulation).
+
 Three top-level scenarios reset the block in mid traffic.
 In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the second burst, while the write responses of the first burst's record are held back, and the superframes after it are checked as in any scenario.
 ``reset_first_access`` and ``reset_first_setup`` reset twice in the same way. After the first reset they write ``RING_BASE`` of VNO 1, and after the second they read ``DET_ETA``, which must read 0.
@@ -406,6 +428,11 @@ Test limits
 -----------
 
 ``acq_overrun_crowd`` predicts which windows overrun from bounds on det's acquisition engine rather than from its clocks, which the specification gives only as about 2 L0 + 4W + 19 (no detection) and 2 L0 + 4W + 53 (detection) per window: each window takes 0.75 to 1.5 times that, a sample's word is written up to the ddc, mf and calendar latency after its ADC clock, and every round-robin pick and every overrun must be clear by 50 clocks (``engine_overruns`` in ``dv/model/dbd_model/scenario.py``). The model fails the scenario when one is not. With these bounds the waiting windows are reached at least 80 to 335 clocks after their oldest span word is overwritten. At the nominal engine clocks their spans are then overwritten whole in the first two crowds and in about 72 of 80 words in the third, so no window has only its oldest word overwritten, the last one the engine reads.
+
+``acq_overrun_edge`` covers that case.
+The 'overrun' of its short regions does not depend on the engine's clocks, because the engine cannot pick the window before the write that completes the span, which also overwrites the oldest word (``engine_overruns`` treats such a window as a sure overrun).
+That only the oldest word is lost when it is read, and that the exact regions lose nothing, both rest on the engine reading a span within 640 clocks of its last write, the word period of a 0.25 Msym/s carrier.
+With the bounds above the model finds 221 to 368 clocks to spare, and the engine would have to take more than 2.4 times the specified figure (L0 = 64 with a detection) to change an outcome.
 
 The random scenarios check timing-dependent outcomes with some margins:
 

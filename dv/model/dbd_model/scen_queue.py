@@ -130,7 +130,7 @@ def _check_crowd(sc, outcomes, back):
           'crowd carriers decode, other outcomes %s' % (
               overrun, lone, len(by_outcome.get((False, 'record'), [])),
               sorted((small, o, len(ws)) for (small, o), ws in by_outcome.items() if o not in ('record', 'overrun'))))
-    for c, key, ready, start, end, lost, ran_over in sc.engine_log:
+    for c, key, ready, start, end, lost, ran_over, _ in sc.engine_log:
         print('  engine car %d ready %d..%d start %d..%d end %d..%d oldest word lost %d..%d%s' % (
             c, ready[0], ready[1], start[0], start[1], end[0], end[1], lost[0], lost[1], ' OVERRUN' if ran_over else ''))
     if sorted(others) != [(3, w.slot, 'no_detect') for w, o in outcomes if w.car == 3 and o == 'no_detect']:

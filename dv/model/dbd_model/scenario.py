@@ -154,7 +154,8 @@ class Scenario:
     late_ops: list = field(default_factory=list)       # (phase, symbols after its first strobe, script lines)
     quota_vnos: list = field(default_factory=list)     # VNOs whose admissions the model decides by quota
     engine_schedule: bool = False     # predict acquisition overruns from det's engine schedule (engine_overruns)
-    engine_log: list = field(default_factory=list)     # (carrier, window, ready, start, end, oldest word lost, overrun)
+    engine_log: list = field(default_factory=list)     # (carrier, window, ready, start, end, oldest word lost, overrun,
+    #                                                      next word lost)
 
 
 def uw_words(table):
@@ -972,14 +973,21 @@ def engine_overruns(sc, queues, regions):
         for key, p0, arrival, clock_of, earlier, found in entries:
             s0, s1 = det.span(p0, car.l0, win)
             written = clock_of(4 * (s1 // 4) + 3)
-            ready = (max(arrival, written), max(arrival, written + lat))
             # the oldest span word is overwritten once the word `size` words after it is written
             lost = clock_of(4 * (s0 // 4 + size) + 3)
+            after = clock_of(4 * (s0 // 4 + 1 + size) + 3)
             lost = (lost, lost + lat) if s0 >= 0 else (-1, -1)
+            after = (after, after + lat) if s0 >= 0 else (-1, -1)
+            # A region shorter than the span loses the oldest word no later than the write that completes the
+            # span, so the window is picked as partly overwritten and overruns whatever the engine's clocks.
+            short = s0 >= 0 and s0 // 4 + size <= s1 // 4
+            if short:
+                written = min(written, lost[0])
+            ready = (max(arrival, written), max(arrival, written + lat))
             if earlier is not None and earlier + HEADER_LATENCY + ENGINE_MARGIN > ready[0]:
                 raise ValueError('carrier %d: a detected burst may still wait in the burst slot when a window is '
                                  'ready at clock %d, the burst two ahead ending on air at %d' % (c, ready[0], earlier))
-            info[key] = (c, ready, lost, found)
+            info[key] = (c, ready, lost, after, short, found)
     free = (0, 0)
     last = None                 # the engine's round robin position after reset is not specified
     overruns = set()
@@ -1006,17 +1014,17 @@ def engine_overruns(sc, queues, regions):
         sure = rr(maybe)
         c = sure
         key = queues[c][heads[c]][0]
-        _, ready, lost, found = info[key]
+        _, ready, lost, after, short, found = info[key]
         start = (max(t_lo, ready[0]), max(t_hi, ready[1]))
         fast, slow = engine_clocks(carriers[c], found)
-        if start[0] >= lost[1] + ENGINE_MARGIN:
+        if short or start[0] >= lost[1] + ENGINE_MARGIN:
             overruns.add(key)
             fast = 1
         elif start[1] + slow + ENGINE_MARGIN > lost[0]:
             raise ValueError('carrier %d window %s: engine from clock %d to %d, oldest span word overwritten at '
                              '%d to %d' % (c, key, start[0], start[1] + slow, lost[0], lost[1]))
         free = (start[0] + fast, start[1] + slow)
-        sc.engine_log.append((c, key, ready, start, free, lost, key in overruns))
+        sc.engine_log.append((c, key, ready, start, free, lost, key in overruns, after))
         served[key] = free[1]
         heads[c] += 1
         last = c
@@ -1589,6 +1597,8 @@ from . import scen_irq  # noqa: E402
 SCENARIOS.update(scen_irq.SCENARIOS)
 from . import scen_queue  # noqa: E402
 SCENARIOS.update(scen_queue.SCENARIOS)
+from . import scen_overrun  # noqa: E402
+SCENARIOS.update(scen_overrun.SCENARIOS)
 
 
 def write_stages(out, back):

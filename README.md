@@ -174,7 +174,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 - Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved.
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
 - Test gap: a carrier enabled again carries no slot for the rest of the phase, because the model does not know when its new epoch starts.
-- Test gap: `acq_overrun_crowd` overwrites whole window spans (72 of 80 words at least), so a window whose oldest word alone is overwritten is not tested at the top level, and its model predicts overruns from engine clock bounds of 0.75 to 1.5 times the specified figure.
+- Test gap: `acq_overrun_crowd` predicts its overruns from engine clock bounds of 0.75 to 1.5 times the specified figure, and in `acq_overrun_edge`, which tests a window that has lost exactly its oldest span word and one a word short of that, the windows that must not overrun rest on the engine reading a span within 640 clocks (at least 2.4 times that figure). The overwritten check of a burst's symbol reads has no edge test, because their clocks depend on lre, hdr and sch timing that the specification leaves free.
 - Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too.
 - Test gap: the interrupt sweeps take the set clock from the `irq` port, so they rest on the specified one-clock delay.
 - Test gap: DROP is swept on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus.
