@@ -353,6 +353,7 @@ Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq
 * Each of the 8 lines is raised only by its own VNO's record or drop, the line follows the mask, W1C clears it, and SLVERR gives halt and RESTART.
 * A status clear (from 3 clocks before to 3 after, with the bit clear and set before) and a mask write (from 2 before to 2 after, and back from 1 before to 1 after) are swept over the clock in which a record sets RECORD (``irq_clear_sweep``, ``irq_mask``).
 * The same sweeps run over the clock in which a 'no detect' drop sets DROP (``irq_drop_sweep``) and an injected SLVERR sets BUS_ERROR (``irq_bus_error_sweep``). In both, every other line is held in every clock of the sweep, one of them high.
+* ``irq_drop_reasons`` raises DROP by 'overrun', 'header error', 'header mismatch' and 'quota' drops, each on its own VNO while every other line is held in every clock, one of them high. Each reason runs once under a mask of DROP and, except 'overrun', once under a mask without it. Once the counter reads the drop, the status reads DROP in the next access, and the other way round under the second mask. Status writes of the other bits leave the line high, mask writes move it and a write of one to DROP clears it. No write is aimed at the clock of the set. This scenario came after the CI run and was run alone with ``scripts/run_top.sh``.
 * ``quota_exact`` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
 Three top-level scenarios test the timing fixes of this revision in det, lre and trk (``dv/model/dbd_model/scen_queue.py``), and the CI run above includes them:
@@ -420,7 +421,9 @@ The random scenarios check timing-dependent outcomes with some margins:
 * Every random scenario disables its three slow carriers once each, so exactly 3 bursts end by a carrier disable and exactly 1 of them before its PRE run, which is the minimum of its check. These counts are fixed by construction, not by timing.
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.
-DROP is swept on 'no detect' drops only, whose clock ``irq_drop_sweep`` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase), not on the other drop reasons.
+DROP is swept on 'no detect' drops only, whose clock ``irq_drop_sweep`` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase).
+The other drop reasons set DROP in a clock that the stimulus does not fix, so ``irq_drop_reasons`` checks them away from that clock. It compares the counter and the status in consecutive APB accesses, so a counter and a DROP bit that change a few clocks apart would pass.
+'Carrier disabled' and 'flushed' drops are checked against DROP and the ``IRQ`` register only at the end of the random scenarios, where DROP stands for every drop of the VNO. No top-level test checks DROP after a 'plan conflict' drop alone.
 The DROP that the 'bus error' drop sets in ``irq_bus_error_sweep`` is masked and left out of its comparison.
 
 At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.

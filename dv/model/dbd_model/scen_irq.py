@@ -675,6 +675,171 @@ def quota_exact():
                          late_reads=late_reads, late_ops=ops, quota_vnos=[1], check=check)
 
 
+# C: DROP SET BY DROPS OF OTHER REASONS
+
+def _others(vno, vnos, record_vnos):
+    """Reads of every other VNO_STATUS: no drop, error or halt, and RECORD where it is known to be set."""
+    lines = []
+    for other in vnos:
+        if other == vno:
+            continue
+        known = other in record_vnos
+        lines.append(_r(_status(other), RECORD if known else 0,
+                        BUS_ERROR | DROP | HALTED | (RECORD if known else 0)))
+    return lines
+
+
+def _drop_raised(vno, counter, count, held, others):
+    """A drop under a mask of DROP: the counter, then the status at once, the line, then mask and W1C writes."""
+    line = 1 << vno
+    lines = [_fix(0xFF & ~line, held), _allow(held | line),
+             _poll(counter, count), _r(_status(vno), DROP, STATUS_MASK),
+             _wait(16), _irq(held | line), _r(IRQ_REG, held | line)] + others
+    lines += [_wi(_status(vno), 0, held | line, held | line),
+              _wi(_status(vno), RECORD | BUS_ERROR, held | line, held | line),
+              _wi(_mask(vno), RECORD | BUS_ERROR, held | line, held),
+              _r(_status(vno), DROP, STATUS_MASK),
+              _wi(_mask(vno), DROP, held, held | line),
+              _wi(_status(vno), DROP, held | line, held),
+              _r(_status(vno), 0, STATUS_MASK), _irq(held), _r(IRQ_REG, held),
+              _fix(0xFF, held), _allow(held)]
+    return lines
+
+
+def _drop_masked(vno, counter, count, held, others):
+    """A drop under a mask without DROP: the status, then the counter at once, the line low, then mask writes."""
+    line = 1 << vno
+    lines = [_w(_mask(vno), RECORD | BUS_ERROR), _fix(0xFF, held), _allow(held),
+             _poll(_status(vno), DROP, DROP), _r(counter, count),
+             _wait(16), _irq(held), _r(IRQ_REG, held), _r(_status(vno), DROP, STATUS_MASK)] + others
+    lines += [_fix(0xFF & ~line, held), _allow(held | line),
+              _wi(_mask(vno), DROP, held, held | line),
+              _wi(_mask(vno), 0, held | line, held),
+              _wi(_mask(vno), W1C, held, held | line),
+              _wi(_status(vno), RECORD | BUS_ERROR, held | line, held | line),
+              _wi(_status(vno), DROP, held | line, held),
+              _r(_status(vno), 0, STATUS_MASK), _irq(held), _r(IRQ_REG, held),
+              _w(_mask(vno), DROP), _fix(0xFF, held), _allow(held)]
+    return lines
+
+
+def irq_drop_reasons():
+    """DROP and irq for the drops 'overrun', 'header error', 'header mismatch' and 'quota', each on its own VNO
+    with VNO_IRQ_MASK set to DROP.
+
+    Carriers 0 to 2 repeat overrun_after_admission: VNO 6's burst on the 16 Msym/s carrier 2, whose region is far
+    below the rule, waits behind two L0 = 96 preambles of VNOs 0 and 7 and is dropped as 'overrun' after its
+    admission. The other drops follow one by one on the 16 Msym/s carrier 3: 'header error' of VNO 1 (6 header
+    bits inverted), 'header mismatch' of VNO 3 (a header naming VNO 0) and 'quota' of VNO 4 (quota 0, so every
+    codeword is refused). A record of VNO 2 raises irq[2] (mask RECORD) first, and the line must stay high until
+    the last write of the run clears RECORD. VNOs 0 and 7 have records and a mask of DROP, so their lines stay low.
+
+    The clock in which such a drop sets DROP is not known from the stimulus, so nothing here is aimed at it.
+    What is checked, for each reason:
+
+    * from before the drop to after its clear, every line but the VNO's own stays as it is in every clock
+      (IRQFIX), and every other VNO_STATUS reads no drop;
+    * once the counter of the reason reads the new count, VNO_STATUS reads DROP in the next access, and
+      irq and the IRQ register show the line 16 clocks later;
+    * writes of 0 and of RECORD and BUS_ERROR to VNO_STATUS leave the line high, a mask without DROP lowers it
+      and the status keeps DROP, a mask of DROP raises it, and a write of one to DROP clears the bit and lowers
+      the line, each seen first in the second clock after the write's first access clock and not in the clock
+      before.
+
+    Header error, header mismatch and quota then come again under a mask of RECORD and BUS_ERROR. The line must
+    stay low in every clock; once VNO_STATUS reads DROP the counter reads the new count in the next access;
+    then mask writes raise and lower the line and a W1C write clears it as above. The statistics, records and
+    window counts of every VNO are compared with the model at the end as in every scenario.
+
+    Not checked: the clock of each set, so a clear or mask write in the clock of one of these sets is left to
+    irq_drop_sweep ('no detect') and to the meet_out unit test. A drop whose counter and DROP both change
+    between two APB accesses reads the same either way, so an offset of one or two clocks between them is not
+    seen. The drops 'plan conflict', 'carrier disabled' and 'flushed' are not produced here, and 'overrun' is
+    not run under a mask without DROP."""
+    base = _base()
+    rng = gen.rng_for('irq_drop_reasons/impairments')
+    level = 4000.0
+    carriers = [
+        gen.Carrier(index=0, rate=1e6, centre=5.3125e6, rolloff=1, uwsel=1, l0=96, win=16, loop=0xA5, amplitude=level),
+        gen.Carrier(index=1, rate=1e6, centre=8.5e6, rolloff=1, uwsel=2, l0=96, win=16, loop=0xA5, amplitude=level),
+        gen.Carrier(index=2, rate=16e6, centre=-20e6, rolloff=1, uwsel=0, l0=32, win=16, loop=0xA5, amplitude=level),
+        gen.Carrier(index=3, rate=16e6, centre=20e6, rolloff=1, uwsel=3, l0=64, win=16, loop=0xA5, amplitude=level),
+    ]
+    masks = {0: DROP, 1: DROP, 2: RECORD, 3: DROP, 4: DROP, 5: DROP, 6: DROP, 7: DROP}
+    vnos = [base.Vno(v, quota=0 if v == 4 else 16, ring_base=0x10000000 + 0x100000 * v, ring_stride=3,
+                     plan_base=8 * v, plan_cap=4, irq_mask=masks[v]) for v in range(8)]
+    vno_list = list(range(8))
+    slow = max(c.clocks_per_symbol for c in carriers)
+    fast = carriers[3].clocks_per_symbol
+
+    def at(clocks):
+        return clocks / slow
+
+    # overrun after admission on carriers 0 to 2, as in overrun_after_admission
+    slots = [gen.Slot(0, 0, 100, 960, 0x08), gen.Slot(1, 7, 101, 960, 0x08), gen.Slot(2, 6, 3824, 900, 0x08)]
+    sends = [base.Transmit(impairment=_impairment(rng)) for _ in slots]
+
+    # the held line, and the overrun of VNO 6 under mask DROP
+    slots.append(gen.Slot(3, 2, FIRST, SHORT_SYMBOLS, 0x08))
+    sends.append(base.Transmit(impairment=_impairment(rng)))
+    ops = [(0, 0, [_allow(0x44)]),
+           (0, at((FIRST - 100) * fast), [_poll(_prod(2), 1, 0xFFFF), _wait(16), _irq(0x04, 0xBF),
+                                          _r(IRQ_REG, 0x04, 0xBF), _fix(0xBF, 0x04)])]
+    overrun = base.stat_reg(6, records.EVT_DROP['overrun'])
+    ops.append((0, at(3000 * carriers[2].clocks_per_symbol),
+                _drop_raised(6, overrun, 1, 0x04, _others(6, vno_list, {2}))))
+
+    # the other reasons on carrier 3, first under mask DROP, then masked
+    plan = [(1, 'header_error', 'raised'), (3, 'header_mismatch', 'raised'), (4, 'quota', 'raised'),
+            (1, 'header_error', 'masked'), (3, 'header_mismatch', 'masked'), (4, 'quota', 'masked')]
+    first = 6000                # carrier 3 symbols, 30,000 clocks, after the overrun and its checks
+    counts = {}
+    for k, (vno, reason, how) in enumerate(plan):
+        start = first + SPACING * k
+        slots.append(gen.Slot(3, vno, start, SHORT_SYMBOLS, 0x08))
+        sends.append(base.Transmit(header_flips=6 if reason == 'header_error' else 0,
+                                   vno_tag=0 if reason == 'header_mismatch' else None, impairment=_impairment(rng)))
+        counts[(vno, reason)] = counts.get((vno, reason), 0) + 1
+        counter = base.stat_reg(vno, records.EVT_DROP[reason])
+        others = _others(vno, vno_list, {2})
+        if how == 'raised':
+            lines = _drop_raised(vno, counter, counts[(vno, reason)], 0x04, others)
+        else:
+            lines = _drop_masked(vno, counter, counts[(vno, reason)], 0x04, others)
+        ops.append((0, at((start - 100) * fast), lines))
+
+    # the held line falls last
+    end = first + SPACING * len(plan)
+    ops.append((0, at((end - 100) * fast), [
+        _poll(_prod(0), 1, 0xFFFF), _poll(_prod(7), 1, 0xFFFF), _wait(16),
+        _r(_status(0), RECORD, STATUS_MASK), _r(_status(7), RECORD, STATUS_MASK),
+        _r(_status(2), RECORD, STATUS_MASK), _irq(0x04),
+        _fix(0, 0), _wi(_status(2), RECORD, 0x04, 0), _r(IRQ_REG, 0), _allow(0)]))
+    phase = base.Phase(superframe_symbols=int(at(end * fast)) + 100, plans=[slots], sends=[sends])
+    stall_clocks = int(end * fast) + 20000
+    sigma = channel.sigma_for(20.0, level, 16e6)
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('irq_drop_reasons', outcomes, {
+            0: ['record'], 7: ['record'], 6: ['overrun after admission'], 2: ['record'],
+            1: ['rejected'] * 2, 3: ['rejected'] * 2, 4: ['rejected'] * 2})
+        wanted = dict(counts)
+        wanted[(6, 'overrun')] = 1
+        for (vno, reason), count in wanted.items():
+            got = back.stats.get((vno, records.EVT_DROP[reason]), 0)
+            if got != count:
+                raise ValueError('irq_drop_reasons: the model counts %d %s drops of VNO %d, the script assumes %d'
+                                 % (got, reason, vno, count))
+        for vno in vno_list:
+            drops = sum(back.stats.get((vno, records.EVT_DROP[reason]), 0) for reason in records.DROP_REASONS)
+            if drops != sum(count for (v, _), count in wanted.items() if v == vno):
+                raise ValueError('irq_drop_reasons: VNO %d has %d drops in the model' % (vno, drops))
+
+    return base.Scenario('irq_drop_reasons', carriers, vnos, {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma,
+                         region_words={2: 78}, stalls=[(0, 0, 4, stall_clocks)], quota_vnos=[4], late_ops=ops,
+                         check=check)
+
+
 SCENARIOS = {
     'irq_vno_lines': irq_vno_lines,
     'irq_mask': irq_mask,
@@ -683,4 +848,5 @@ SCENARIOS = {
     'irq_drop_sweep': irq_drop_sweep,
     'irq_bus_error_sweep': irq_bus_error_sweep,
     'quota_exact': quota_exact,
+    'irq_drop_reasons': irq_drop_reasons,
 }
