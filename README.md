@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch (hold) and for det_buf, det_acq, det_samp, det_ctx, hdr and out, which have no finished run of this revision's sources (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch and det_buf (hold) and for det_acq, det_ctx, hdr and out, which have no finished run of this revision's sources (Known issues).
 
 ## Features
 
@@ -91,7 +91,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 31 of the 32 runs of `LAYOUT_UNITS` that have a run of this revision's sources (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 32 of the 34 runs of `LAYOUT_UNITS` that have a run of this revision's sources (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of this revision without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of this revision without buffers | `make gl_test GL_BUFFERS=0` |
 
@@ -126,6 +126,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
+| det_samp | full | 25387 | 0.399 | 0 | 0 | 0.097 | 0.486 | 1.236 | 0.166 |
+| det_buf | full | 18781 | 0.321 | 0 | 0 | 0.564 | -0.228 | 5.536 | -0.089 |
 | det_interp | DET_POINTS=1 | 17890 | 0.208 | 0 | 0 | 1.619 | 0.297 | 5.779 | 0.186 |
 | det_metric | full | 20270 | 0.235 | 0 | 0 | 5.128 | 0.284 | 7.163 | 0.138 |
 | det_taps | DET_TAPS=15 | 32332 | 0.370 | 0 | 0 | 2.631 | 0.421 | 6.200 | 0.156 |
@@ -154,8 +156,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.229 ns at the slow corner and 0.103 ns at the fast one on the data inputs of its metadata macros (`make pnr`, second attempt on the legal RTL, after a first that overflowed in global routing at 40 um halos), because the flow's hold repair stops at its 0.2 ns margin on estimated wires; a run with the hold hook has not been made.
-- Layout: det_buf stopped in global routing with 29,101 overflow between its two macros at 40 um halos (`make pnr`, first attempt on these sources, after two on the sources before), and its run with the 120 um halos that routed sch has not been made.
-- Layout: det_acq, det_samp, det_ctx, hdr and out have no finished run of this revision's sources (`make pnr`), because this revision changed a module of each (registered sample buffer answers, one loop index per always block) and the session ended first; their rows are left out of the table.
+- Layout: det_buf (120 um halos) misses hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error that sch shows; its run with the macro hold hook has not finished.
+- Layout: det_acq, det_ctx, hdr and out have no finished run of this revision's sources (`make pnr`), because this revision changed a module of each (registered sample buffer answers, one loop index per always block); their rows are left out of the table.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
