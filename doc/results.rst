@@ -402,6 +402,126 @@ A demapping end in the clock its VNO is disabled also runs in every ``unit sch``
 A window for a full carrier queue is dropped as 'plan conflict' in the det seed ``full_queue``.
 The overrun abort of a burst whose admission is pending cannot happen and has no directed test.
 
+Same-clock cases at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We mapped every row of the table in Interface, section Requests that meet, to the top-level scenarios that reach it.
+"Same clock" means that the scenario places the request in the clock of the event, "near" that it reaches the case only some clocks or superframes away, and "no" that no top-level scenario reaches it.
+The unit benches and seeds above reach every row but the overrun abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 36 18
+
+   * - Case
+     - Top-level scenario
+     - Same clock
+   * - code directory or matrix write while a held burst uses the code
+     - ``table_rewrite``
+     - held (not a clock case)
+   * - MODCOD entry write while bursts use it
+     - ``table_rewrite``, random scenarios (kept 2,000 and 9,000 clocks from headers)
+     - near
+   * - swap request in the clock of a strobe
+     - ``plan_swap_straddle``, ``one_carrier_errors``, ``vno_disable_traffic`` (swap 400 clocks after the strobe)
+     - near
+   * - overrun abort of a burst whose admission is pending
+     - none, cannot happen
+     - no
+   * - VNO disable at the end of demapping
+     - ``vno_disable_traffic`` (burst in its payload at the disable)
+     - near
+   * - VNO disable at the end of decoding
+     - none, the model refuses a disable within 2,000 clocks of a decode
+     - no
+   * - two windows in one carrier queue slot
+     - ``window_overlap``
+     - yes (a plan case)
+   * - statistics read as its counter adds an event
+     - none
+     - no
+   * - several events on one counter in one clock
+     - none known to meet in one clock
+     - no
+   * - ``MF_OVF`` clear at an overflow
+     - none writes ``MF_OVF``
+     - no
+   * - ``VNO_STATUS`` clear as hardware sets the bit
+     - ``irq_clear_sweep``, ``irq_drop_sweep``, ``irq_bus_error_sweep``
+     - yes
+   * - ``VNO_IRQ_MASK`` write as a status bit sets
+     - ``irq_mask``, ``irq_drop_sweep``, ``irq_bus_error_sweep``
+     - yes
+   * - ``RING_CONS`` write as ``RING_PROD`` advances
+     - ``meet_cons_at_prod``, and ``ring_full_adjacent`` near
+     - yes
+   * - ``RING_CONS`` write as an entry is reserved for a dispatch
+     - ``ring_full_adjacent``, random scenarios
+     - near
+   * - RESTART as a record of the halted VNO is released
+     - ``irq_bus_error``, ``bus_error``, ``irq_bus_error_sweep``
+     - near
+   * - RESTART at or before an error response to a later record
+     - random scenarios with an error VNO
+     - near
+   * - RESTART in the clock of the error response that halts the ring
+     - ``meet_restart_at_error``
+     - yes
+   * - VNO disable as a record is released
+     - ``meet_disable_at_release``, and ``vno_disable_traffic`` near
+     - yes
+   * - VNO disable in the clock of an error response
+     - ``random_williwaw`` (a halted ring disabled before its restart)
+     - near
+   * - record of a halted VNO reaching out as HALTED clears
+     - ``irq_bus_error``
+     - near
+   * - ``CTRL.AXI_STOP`` as a burst first asserts AWVALID
+     - random scenarios (one AXI stop each)
+     - near
+   * - VNO enable change at an admission decision
+     - random scenarios (VNO disables and enables)
+     - near
+   * - ``VNO_QUOTA`` write at an admission decision
+     - ``quota_exact`` (quiet gap around each write)
+     - near
+   * - ``VNO_ICAP`` write at a dispatch
+     - none writes ``VNO_ICAP`` after configuration
+     - no
+   * - VNO disable at a dispatch
+     - none
+     - no
+   * - shadow entry write as the scan reads the region
+     - scenarios that reload a plan during a superframe (``swap_each``)
+     - near
+   * - swap request at the last entry of a superframe whose successor's strobe is seen
+     - ``plan_swap_straddle``
+     - near
+   * - shadow entry write in the clock of the strobe that makes the bank active
+     - none
+     - no
+   * - carrier disable as a window of the carrier reaches det
+     - ``plan_order``, random scenarios
+     - near
+   * - carrier enable as a window of the carrier reaches det
+     - none, a carrier enabled again carries no slot for the rest of the phase
+     - no
+   * - carrier disable at the pick of a buffer refill
+     - random scenarios (END ABORT in 2 of 3 disables)
+     - near
+
+The three ``meet_*`` scenarios (``dv/model/dbd_model/scen_meet.py``) place the write with the sweep operations of the interrupt scenarios, on held write responses of a 16 Msym/s carrier.
+The sweep finds the clock S in which RECORD or BUS_ERROR sets from the ``irq`` port and aims the write's first access clock C at S + j.
+RECORD sets 2 clocks after the last write response B in this revision, and a record is released no earlier than B and no later than S, so a write swept from S - 3 to S + 1 meets the release, and the advance of ``RING_PROD``, in one of its clocks.
+The expected outcome is the same in every one of these clocks, which is why the sweep does not need to know which one it is.
+
+* ``meet_cons_at_prod``: a ring of two entries is full at each of 5 releases, one record behind ``RING_CONS`` and the next codeword waiting. The swept ``RING_CONS`` write must take effect with the advance (both registers read back), and the entry it frees must take the waiting codeword as the next record. All 12 records and the counters are compared with the model.
+* ``meet_disable_at_release``: a ``VNO_CTRL`` write of 0 swept over 5 releases, the VNO enabled again before the next strobe. Each record must be written, counted and leave no page, with no 'flushed' drop.
+* ``meet_restart_at_error``: a RESTART placed from E - 1 to E + 2 of an error response E that halts the ring (one-burst records of the rate 1/3 code). With C at E or before, HALTED must still be set 2,000 clocks later, and with C after E the ring must restart by itself. BUS_ERROR sets one clock after the response in this revision, and the aim relies on that distance, so another distance would fail the run.
+
+Each was run once with ``scripts/run_top.sh``, without coverage counters, and passes. They have not yet run under ``make test``.
+The rows marked near or no above have no same-clock test at the top level.
+
 Test limits
 -----------
 

@@ -1589,6 +1589,8 @@ from . import scen_irq  # noqa: E402
 SCENARIOS.update(scen_irq.SCENARIOS)
 from . import scen_queue  # noqa: E402
 SCENARIOS.update(scen_queue.SCENARIOS)
+from . import scen_meet  # noqa: E402
+SCENARIOS.update(scen_meet.SCENARIOS)
 
 
 def write_stages(out, back):

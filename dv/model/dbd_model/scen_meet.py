@@ -1,0 +1,203 @@
+import dataclasses
+
+from . import channel, gen, records
+from .scen_irq import (BUS_ERROR, DROP, HALTED, RECORD, SHORT_SYMBOLS, SPACING, STATUS_MASK, W1C, QPSK_SHORT,
+                       _allow, _berr, _cover, _cover_event, _expect_outcomes, _fast_carrier, _hold, _impairment,
+                       _mask, _poll, _prod, _r, _release, _responses, _status, _sweep, _sweep_event, _w, _wait, _wi)
+
+QPSK_THIRD = (1 << 16) | (0 << 2) | 0    # QPSK, n1536_r1_3, 16 beats, so one burst per record
+FIRST = 240
+AFTER_END = SHORT_SYMBOLS + 600          # symbols from a slot start to an op that finds its codeword decoded
+
+# A record is released no earlier than its last write response B, and RECORD sets once the release is counted,
+# in clock S = B + 2 of this revision. Aims from S - 3 to S + 1 therefore include the clock of the release and
+# of the RING_PROD advance, and the specified outcome is the same in each of them.
+RELEASE_POINTS = (-3, -2, -1, 0, 1)
+
+
+def _base():
+    # imported late, because scenario.py imports this module for its table
+    from . import scenario
+    return scenario
+
+
+def _cons(v):
+    base = _base()
+    return base.vno_reg(v, base.RING_CONS)
+
+
+def _ctrl(v):
+    base = _base()
+    return base.vno_reg(v, base.VNO_CTRL)
+
+
+# RING_CONS WRITE IN THE CLOCK RING_PROD ADVANCES
+
+def meet_cons_at_prod():
+    """VNO 1 has a ring of two entries that is full when each swept record is released: one record written with
+    its responses held, one record behind RING_CONS, and the next codeword waiting for an entry. The sweep
+    releases the record and writes RING_CONS one higher from S - 3 to S + 1, which includes the clock in which
+    RING_PROD advances. Both must take effect (RING_PROD and RING_CONS read back), and the entry freed by the
+    write alone lets the waiting codeword go out as the next record, with the next sequence number.
+
+    The sweep writes only even RING_CONS values, because it models its write as a VNO_STATUS clear of the low
+    bits and RECORD must stay set. Each odd record is released whole and its RING_CONS written plainly.
+    The model is given a ring of 16 entries, since the room that the sweep writes make is not in its view,
+    and the ring is cut to two entries while the VNO is disabled before the first strobe."""
+    base = _base()
+    rng = gen.rng_for('meet_cons_at_prod/impairments')
+    car = _fast_carrier()
+    v1 = base.Vno(1, ring_base=0x10000000, ring_log2=4, ring_stride=3, plan_base=0, plan_cap=16, irq_mask=RECORD)
+    ring = dataclasses.replace(v1, ring_log2=1)
+    ring_cfg = ring.ring_log2 | (ring.ring_stride << 8)
+    late_writes = [(0, -300, _ctrl(1), 0),
+                   (0, -280, base.vno_reg(1, base.RING_BASE), ring.ring_base),
+                   (0, -280, base.vno_reg(1, base.RING_CFG), ring_cfg),
+                   (0, -260, _ctrl(1), 1)]
+    s1 = _status(1)
+    swept = [2 + 2 * k for k in range(len(RELEASE_POINTS))]
+    count = swept[-1] + 2
+    starts = [FIRST + SPACING * k for k in range(count)]
+
+    def plain(record):
+        # release the odd record, then free one entry for the codeword that waits behind it
+        return [_release(1), _poll(_prod(1), record + 1, 0xFFFF), _hold(1), _r(_cons(1), record - 1, 0xFFFF),
+                _w(_cons(1), record)]
+
+    ops = [(0, 0, [_allow(0x02), _hold(1)]),
+           (0, starts[0] + AFTER_END, [_sweep(1, _responses(ring, 0), s1, RECORD, 0)]),
+           (0, starts[1] + AFTER_END, plain(1))]
+    covers = []
+    for record, j in zip(swept, RELEASE_POINTS):
+        lines = [_r(_prod(1), record, 0xFFFF), _r(_cons(1), record - 1, 0xFFFF), _w(s1, W1C),
+                 _sweep(1, _responses(ring, record), _cons(1), record, j),
+                 _r(_prod(1), record + 1, 0xFFFF), _r(_cons(1), record, 0xFFFF)]
+        ops.append((0, starts[record + 1] + AFTER_END, lines))
+        if record + 2 < count:
+            ops.append((0, starts[record + 2] + AFTER_END, plain(record + 1)))
+        covers.append(_cover(0, record & 7, 0, j, j))
+    end = starts[-1] + SPACING + AFTER_END
+    ops.append((0, end, covers + [_release(1), _poll(_prod(1), count, 0xFFFF), _w(_cons(1), count),
+                                  _r(s1, RECORD, STATUS_MASK), _wi(s1, RECORD, 0x02, 0), _allow(0)]))
+    slots = [gen.Slot(0, 1, start, SHORT_SYMBOLS, 0x08) for start in starts]
+    sends = [base.Transmit(impairment=_impairment(rng)) for _ in slots]
+    phase = base.Phase(superframe_symbols=end + 400, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('meet_cons_at_prod', outcomes, {1: ['record'] * count})
+        ring_lines = back.rings[1]
+        if len(ring_lines) != 2 or ring_lines[1][2] != ring.ring_log2 or ring_lines[1][0] != 0:
+            raise ValueError('meet_cons_at_prod: the model does not take every record into the ring of two entries')
+
+    return base.Scenario('meet_cons_at_prod', [car], [v1], {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma,
+                         late_writes=late_writes, late_ops=ops, check=check)
+
+
+# VNO DISABLE IN THE CLOCK A RECORD IS RELEASED
+
+def meet_disable_at_release():
+    """VNO 2 has one burst per superframe, and its responses are held. After the calibrating superframe, each
+    record is released against a VNO_CTRL write of 0 swept from S - 3 to S + 1, which includes the clock of
+    the release. The record must be released as usual: RING_PROD advances and 'record written' counts it,
+    with nothing flushed and no drop. The VNO is enabled again at once, well before the next strobe, because a
+    disabled VNO stops its scan until the strobe after its enable. Records and counters are compared with the
+    model, which sees no disable, and that is the outcome the specification gives."""
+    base = _base()
+    rng = gen.rng_for('meet_disable_at_release/impairments')
+    car = _fast_carrier()
+    v2 = base.Vno(2, ring_base=0x10200000, ring_stride=3, plan_base=0, plan_cap=4, irq_mask=RECORD)
+    s2 = _status(2)
+    count = len(RELEASE_POINTS) + 1
+    superframe = FIRST + AFTER_END + 700
+    ops = [(0, 0, [_allow(0x04), _hold(2)]),
+           (0, FIRST + AFTER_END, [_sweep(2, _responses(v2, 0), s2, RECORD, 0)])]
+    for k, j in enumerate(RELEASE_POINTS, start=1):
+        at = superframe * k + FIRST + AFTER_END
+        ops.append((0, at, [_r(_prod(2), k, 0xFFFF), _w(s2, W1C), _sweep(2, _responses(v2, k), _ctrl(2), 0, j),
+                            _w(_ctrl(2), 1), _r(_prod(2), k + 1, 0xFFFF),
+                            _r(base.stat_reg(2, records.EVT_RECORD), k + 1),
+                            _r(base.stat_reg(2, records.EVT_DROP['flushed']), 0),
+                            _r(s2, RECORD, STATUS_MASK), _r(base.vno_reg(2, base.VNO_PAGES), 0, 0x7F)]))
+    ops.append((0, superframe * count, [_release(2), _cover(0, 0, 0, RELEASE_POINTS[0], RELEASE_POINTS[-1]),
+                                        _wi(s2, RECORD, 0x04, 0), _allow(0)]))
+    plan = [gen.Slot(0, 2, FIRST, SHORT_SYMBOLS, 0x08)]
+    sends = [[base.Transmit(impairment=_impairment(rng))] for _ in range(count)]
+    phase = base.Phase(superframe_symbols=superframe, plans=[plan] * count, sends=sends)
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('meet_disable_at_release', outcomes, {2: ['record'] * count})
+        if back.stats.get((2, records.EVT_DROP['flushed']), 0):
+            raise ValueError('meet_disable_at_release: the model flushes a codeword')
+
+    return base.Scenario('meet_disable_at_release', [car], [v2], {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma,
+                         late_ops=ops, check=check)
+
+
+# RESTART IN THE CLOCK OF THE ERROR RESPONSE THAT HALTS THE RING
+
+# Aims relative to the error response E, which is the record's only response. HALTED is set from E + 1, so a
+# RESTART with C <= E finds the ring running and is lost, and one with C >= E + 1 is taken.
+RESTART_POINTS = (-1, 0, 1, 2)
+# The sweep aims at the clock S in which BUS_ERROR sets, which its calibration puts one clock after the
+# response in this revision. Another distance shifts every point, and the reads after them then fail.
+SET_AFTER_ERROR = 1
+
+
+def meet_restart_at_error():
+    """Each record of VNO 3 is one burst (the rate 1/3 code, K = 512) whose only write response is SLVERR.
+    The responses are held, and a write of VNO_CTRL = 3 (EN and RESTART) is placed in clock E + j of that
+    response for j from -1 to 2. The first record calibrates the distance from the response to the clock in
+    which BUS_ERROR sets, and HALTED reads 1 from E + 1 (Formal checks, a_halt_on_error).
+
+    For C <= E the ring is not yet halted when the write takes effect, so the RESTART does nothing and HALTED
+    stays set, still set 2,000 clocks later, until a second RESTART. For C >= E + 1 the RESTART is taken and
+    HALTED clears by itself once the record has left as 'bus error'. RING_PROD stays 0 throughout, and a last
+    record with good responses is written as record 0. The mask is 0 during the points, so the sweep checks
+    only the placement, and the reads after each point check the outcome."""
+    base = _base()
+    rng = gen.rng_for('meet_restart_at_error/impairments')
+    car = _fast_carrier()
+    v3 = base.Vno(3, ring_base=0x10300000, ring_stride=3, plan_base=0, plan_cap=16, irq_mask=BUS_ERROR)
+    s3, m3, ctrl3 = _status(3), _mask(3), _ctrl(3)
+    n = _responses(v3, 0, info_bits=512)
+    if n != 1:
+        raise ValueError('meet_restart_at_error: a record takes %d bursts, the aim needs one' % n)
+    halted = BUS_ERROR | DROP | HALTED
+    ops = [(0, 0, [_allow(0x08), _hold(3)]),
+           (0, FIRST - 100, [_berr(3, 1), _sweep_event(0, 3, n, 1, BUS_ERROR, s3, BUS_ERROR, 0),
+                             _poll(s3, DROP | HALTED, DROP | HALTED), _w(s3, W1C), _w(ctrl3, 3),
+                             _poll(s3, 0, HALTED), _w(m3, 0), _allow(0)])]
+    for k, j in enumerate(RESTART_POINTS, start=1):
+        lines = [_berr(3, 1), _w(s3, W1C), _sweep_event(0, 3, n, 1, 0, ctrl3, 3, j - SET_AFTER_ERROR)]
+        if j <= 0:
+            lines += [_poll(s3, DROP, DROP), _wait(2000), _r(s3, halted, STATUS_MASK), _w(ctrl3, 3)]
+        lines += [_poll(s3, 0, HALTED), _r(s3, BUS_ERROR | DROP, STATUS_MASK), _r(_prod(3), 0, 0xFFFF),
+                  _r(base.stat_reg(3, records.EVT_DROP['bus_error']), k + 1)]
+        ops.append((0, FIRST + SPACING * k - 100, lines))
+    last = FIRST + SPACING * (len(RESTART_POINTS) + 1)
+    ops.append((0, last - 100, [_cover_event(0, 1, 0, 1, 0, RESTART_POINTS[0] - SET_AFTER_ERROR,
+                                                      RESTART_POINTS[-1] - SET_AFTER_ERROR), _w(s3, W1C),
+                                _w(m3, BUS_ERROR), _release(3), _allow(0x08)]))
+    ops.append((0, last + SPACING - 100, [_poll(_prod(3), 1, 0xFFFF), _r(s3, RECORD, STATUS_MASK), _allow(0)]))
+    slots = [gen.Slot(0, 3, FIRST + SPACING * k, SHORT_SYMBOLS, 0x08) for k in range(len(RESTART_POINTS) + 2)]
+    sends = [base.Transmit(impairment=_impairment(rng)) for _ in slots]
+    phase = base.Phase(superframe_symbols=last + 2 * SPACING, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+    lost = len(RESTART_POINTS) + 1
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('meet_restart_at_error', outcomes, {3: ['record'] * (lost + 1)})
+        if len(back.records.get(3, [])) != 1 or back.stats.get((3, records.EVT_DROP['bus_error']), 0) != lost:
+            raise ValueError('meet_restart_at_error: the model keeps %d records' % len(back.records.get(3, [])))
+
+    return base.Scenario('meet_restart_at_error', [car], [v3], {3: QPSK_THIRD}, [0], [phase], noise_sigma=sigma,
+                         lost_records={3: lost}, late_ops=ops, check=check)
+
+
+SCENARIOS = {
+    'meet_cons_at_prod': meet_cons_at_prod,
+    'meet_disable_at_release': meet_disable_at_release,
+    'meet_restart_at_error': meet_restart_at_error,
+}
