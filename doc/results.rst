@@ -520,6 +520,7 @@ The expected outcome is the same in every one of these clocks, which is why the 
 * ``meet_restart_at_error``: a RESTART placed from E - 1 to E + 2 of an error response E that halts the ring (one-burst records of the rate 1/3 code). With C at E or before, HALTED must still be set 2,000 clocks later, and with C after E the ring must restart by itself. BUS_ERROR sets one clock after the response in this revision, and the aim relies on that distance, so another distance would fail the run.
 
 Each was run once with ``scripts/run_top.sh``, without coverage counters, and passes. They have not yet run under ``make test``.
+A copy of ``meet_cons_at_prod`` whose swept write went to ``VNO_QUOTA`` failed on the ``RING_CONS`` read after the first point and then on the waiting codeword, which never left, and a first version of ``meet_restart_at_error`` that took BUS_ERROR to set in the clock of the response failed on HALTED at E + 1, so the reads after each point do decide the outcome.
 The rows marked near or no above have no same-clock test at the top level.
 
 Test limits
