@@ -1599,6 +1599,8 @@ from . import scen_queue  # noqa: E402
 SCENARIOS.update(scen_queue.SCENARIOS)
 from . import scen_overrun  # noqa: E402
 SCENARIOS.update(scen_overrun.SCENARIOS)
+from . import scen_meet  # noqa: E402
+SCENARIOS.update(scen_meet.SCENARIOS)
 
 
 def write_stages(out, back):
