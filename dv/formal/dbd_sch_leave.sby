@@ -4,12 +4,15 @@ leave_reach
 
 [options]
 timeout 1800
-mode bmc
-depth 17
+leave: mode prove
+leave: depth 2
+leave_reach: mode bmc
+leave_reach: depth 17
 leave_reach: expect fail
 
 [engines]
-abc bmc3
+leave: smtbmc bitwuzla
+leave_reach: abc bmc3
 
 [script]
 exec -expect-return 0 -- sh small_defs.sh 2 1 6 8 full/dbd_defs.vh

@@ -294,6 +294,187 @@ module dbd_sch_leave (
     end
   end
 
+
+  // INDUCTION INVARIANTS
+  // Every busy descriptor carries the tag of one open codeword and is in exactly one phase:
+  // allocating, answered, with dmp, with out, pending or in the free engine. The page count
+  // of a VNO is the sum of what its descriptors still hold, and the pages of its open
+  // codewords are those of its descriptors, of the request in the check state and of the
+  // code release on the port.
+  localparam int CODE_MSB = DBD_CODE_W - 1;
+  localparam int REQ_CODE_LSB = SCH_META_MC_LSB + DBD_MC_CODE_LSB;
+
+  wire [SCH_ADM_W-1:0] adm_state = u_adm.adm_state;
+  wire [DBD_DESC_W-1:0] req_desc = u_adm.req_desc;
+  wire [DBD_VNO_W-1:0] req_vno = u_adm.req_vno;
+  wire req_long = u_adm.req_long;
+  wire [DBD_CODE_W-1:0] req_code = u_adm.meta_wr_data[REQ_CODE_LSB+:DBD_CODE_W];
+  wire [ND-1:0] desc_busy = u_adm.desc_busy;
+  wire [ND-1:0] desc_long = u_adm.desc_long;
+  wire [ND-1:0] pend = u_adm.pend;
+  wire [SCH_FREE_W-1:0] free_state = u_adm.free_state;
+  wire [DBD_DESC_W-1:0] free_desc = u_adm.free_desc;
+  wire [DBD_VNO_W-1:0] free_vno = u_adm.free_vno;
+  wire [SCH_REASON_W-1:0] free_reason = u_adm.free_reason;
+  wire [SCH_PIDX_W:0] free_pages = u_adm.free_pages;
+  wire [SCH_PIDX_W:0] free_issued = u_adm.free_issued;
+  wire free_clear = u_adm.free_clear;
+  wire [DBD_DESC_W-1:0] desc_pick = u_adm.desc_pick;
+  wire desc_any = u_adm.desc_any;
+  wire [DBD_DESC_W-1:0] pend_pick = u_adm.pend_pick;
+  wire pend_any = u_adm.pend_any;
+  wire in_flight = (adm_state != SCH_ADM_IDLE) || sch_adm_valid;
+  wire freeing = free_state != SCH_FREE_IDLE;
+
+  function automatic [DBD_EVT_W-1:0] reason_evt(input [SCH_REASON_W-1:0] reason);
+    case (reason)
+      SCH_REASON_QUOTA: reason_evt = DBD_EVT_QUOTA;
+      SCH_REASON_OVERRUN: reason_evt = DBD_EVT_OVERRUN;
+      default: reason_evt = DBD_EVT_FLUSHED;
+    endcase
+  endfunction
+
+  function automatic [2:0] need_of(input long);
+    need_of = long ? 3'd4 : 3'd1;
+  endfunction
+
+  // per descriptor
+  reg [DBD_CODE_W-1:0] code[0:ND-1];
+  reg [DBD_VNO_W-1:0] vno_of[0:ND-1];
+  reg [2:0] need[0:ND-1];
+  reg [2:0] counted[0:ND-1];  // pages still in the count of its VNO
+  reg [ND-1:0] in_alloc;
+  reg [ND-1:0] in_answer;
+  reg [ND-1:0] in_free;
+  reg [ND-1:0] ending;
+  reg [SCH_REASON_W-1:0] leave_reason[0:ND-1];
+  reg [6:0] desc_pages[0:NV-1];
+  reg [6:0] count_pages[0:NV-1];
+  integer d;
+
+  always @(*) begin
+    for (v = 0; v < NV; v = v + 1) begin
+      desc_pages[v]  = 7'd0;
+      count_pages[v] = 7'd0;
+    end
+    for (d = 0; d < ND; d = d + 1) begin
+      code[d] = u_adm.desc_code[d];
+      vno_of[d] = u_adm.desc_vno[d];
+      need[d] = need_of(desc_long[d]);
+      in_alloc[d] = (adm_state == SCH_ADM_ALLOC) && (req_desc == d);
+      in_answer[d] = sch_adm_valid && (sch_adm_desc == d);
+      in_free[d] = freeing && (free_desc == d);
+      ending[d] = pend[d] || in_free[d];
+      leave_reason[d] = in_free[d] ? free_reason : u_adm.pend_reason[d];
+      if (in_free[d]) counted[d] = free_pages - free_issued + {2'd0, free_clear};
+      else if (pend[d] && (leave_reason[d] == SCH_REASON_QUOTA)) counted[d] = 3'd0;
+      else counted[d] = need[d];
+      if (desc_busy[d]) begin
+        desc_pages[vno_of[d]]  = desc_pages[vno_of[d]] + {4'd0, need[d]};
+        count_pages[vno_of[d]] = count_pages[vno_of[d]] + {4'd0, counted[d]};
+      end
+    end
+  end
+
+  generate
+    genvar gd;
+    genvar ge;
+    for (gd = 0; gd < ND; gd = gd + 1) begin : g_desc
+      wire [DBD_CODE_W-1:0] tag = code[gd];
+      wire [5:0] phases = {in_alloc[gd], in_answer[gd] && sch_adm_grant, with_dmp[gd],
+                           with_out[gd], pend[gd], in_free[gd]};
+      wire phase_ok = (phases & (phases - 6'd1)) == 6'd0;
+      always @(posedge clk) begin
+        if (rst_n) begin
+          i_phase :
+          assert (desc_busy[gd] == (in_alloc[gd] || in_answer[gd] || with_dmp[gd] ||
+                                    with_out[gd] || ending[gd]));
+          i_phase_apart : assert (phase_ok);
+          if (desc_busy[gd]) begin
+            i_tag :
+            assert (tag_open[tag] && (tag[CODE_MSB-:DBD_VNO_W] == vno_of[gd]) &&
+                    (tag_long[tag] == desc_long[gd]));
+            if (in_alloc[gd] || in_answer[gd]) begin
+              i_tag_request : assert ((tag == pending_tag) && !tag_answered[tag]);
+            end else begin
+              i_tag_answered : assert (tag_answered[tag] && (desc_tag[gd] == tag));
+            end
+            i_tag_record :
+            assert (tag_record[tag] ==
+                    (with_out[gd] || (ending[gd] && (leave_reason[gd] == SCH_REASON_RELEASE))));
+            i_tag_released :
+            assert (tag_released[tag] == (ending[gd] && (leave_reason[gd] == SCH_REASON_RELEASE)));
+            if (ending[gd] && (leave_reason[gd] != SCH_REASON_RELEASE)) begin
+              i_tag_drop : assert (tag_drop[tag] == reason_evt(leave_reason[gd]));
+            end
+            if (adm_state == SCH_ADM_CHECK) i_tag_check : assert (tag != pending_tag);
+            if (sch_code_rel_valid) i_tag_left : assert (tag != release_tag);
+          end
+          if (in_answer[gd] && !sch_adm_grant) begin
+            i_deny : assert (pend[gd] && (leave_reason[gd] == SCH_REASON_QUOTA));
+          end
+        end
+      end
+      for (ge = gd + 1; ge < ND; ge = ge + 1) begin : g_pair
+        always @(posedge clk) begin
+          if (rst_n && desc_busy[gd] && desc_busy[ge]) i_tag_apart : assert (code[gd] != code[ge]);
+        end
+      end
+    end
+
+    for (gv = 0; gv < NV; gv = gv + 1) begin : g_count
+      wire [6:0] check_pages = ((adm_state == SCH_ADM_CHECK) && (req_vno == gv)) ?
+                               {4'd0, need_of(req_long)} : 7'd0;
+      wire [6:0] release_pages = (sch_code_rel_valid && (release_vno == gv)) ?
+                                 {4'd0, need_of(tag_long[release_tag])} : 7'd0;
+      always @(posedge clk) begin
+        if (rst_n) begin
+          i_used : assert (sch_vno_pages[gv*7+:7] == count_pages[gv]);
+          i_open_pages : assert (open_pages[gv] == desc_pages[gv] + check_pages + release_pages);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // admission
+      i_adm_state : assert (adm_state != 2'd3);
+      i_adm_ready : assert ((adm_state == SCH_ADM_IDLE) || !sch_adm_ready);
+      i_answer_idle : assert (!sch_adm_valid || (adm_state == SCH_ADM_IDLE));
+      if (in_flight) begin
+        i_request :
+        assert (tag_open[pending_tag] && !tag_answered[pending_tag] && !tag_record[pending_tag] &&
+                !tag_released[pending_tag] &&
+                (tag_drop[pending_tag] == DBD_EVT_QUOTA) && (req_code == pending_tag) &&
+                (req_vno == pending_tag[CODE_MSB-:DBD_VNO_W]) &&
+                (req_long == tag_long[pending_tag]));
+        if (sch_code_rel_valid) i_request_left : assert (pending_tag != release_tag);
+      end
+      if (adm_state == SCH_ADM_ALLOC) begin
+        i_alloc : assert ((req_desc < ND) && (sch_adm_desc == req_desc) && desc_busy[req_desc]);
+      end
+      if (sch_adm_valid) i_answer : assert ((sch_adm_desc < ND) && desc_busy[sch_adm_desc]);
+      i_desc_pick :
+      assert ((desc_pick < ND) && (desc_any == !(&desc_busy)) &&
+              (!desc_any || !desc_busy[desc_pick]));
+      i_pend_pick :
+      assert ((pend_pick < ND) && (pend_any == (|pend)) && (!pend_any || pend[pend_pick]));
+
+      // free engine
+      i_free_state : assert (free_state != 2'd3);
+      if (freeing) begin
+        i_free :
+        assert ((free_desc < ND) && desc_busy[free_desc] && (free_vno == vno_of[free_desc]) &&
+                (free_pages == ((free_reason == SCH_REASON_QUOTA) ? 3'd0 : need[free_desc])) &&
+                (free_issued <= free_pages));
+      end
+      if (free_state == SCH_FREE_END) i_free_end : assert (free_issued == free_pages);
+      if (free_clear) begin
+        i_free_clear : assert ((free_state == SCH_FREE_PAGES) && (free_issued != 3'd0));
+      end
+    end
+  end
 `endif
 
   // REACH
@@ -307,7 +488,7 @@ module dbd_sch_leave (
   end
 
   // The reach task expects this check to fail, which shows a trace in which a codeword
-  // leaves as a released record inside the depth of the leave task.
+  // leaves as a released record, so the assumptions of the leave task do not rule it out.
   wire record_left = (releases[0] != 3'd0) || (releases[1] != 3'd0);
 
 `ifdef REACH

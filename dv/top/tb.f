@@ -17,6 +17,7 @@ dv/checkers/dbd_trk_sva.sv
 dv/checkers/dbd_dmp_sva.sv
 dv/checkers/dbd_sch_sva.sv
 dv/checkers/dbd_sch_release_sva.sv
+dv/checkers/dbd_sch_leave_sva.sv
 dv/checkers/dbd_ldpc_sva.sv
 dv/checkers/dbd_out_sva.sv
 dv/checkers/dbd_out_release_sva.sv
