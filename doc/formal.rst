@@ -5,7 +5,7 @@ We check the page and descriptor accounting, the record order, the exit of every
 These are the properties that unit simulation reaches least often: two end events for one descriptor in one clock, a page freed in the clock another is taken, a backlogged VNO behind every other VNO at its quantum, a burst that meets a 4 KB boundary at the end of a ring.
 
 Each unit has a formal wrapper in ``dv/formal`` that instantiates it, drives every input from a free value constrained by the handshake rules of its neighbours (the microarchitecture note), and checks immediate assertions, as the Yosys front end requires.
-The same properties, written as concurrent SVA, are bound to the units in ``dv/checkers/dbd_sch_formal_sva.sv``, ``dbd_sch_release_sva.sv``, ``dbd_out_formal_sva.sv`` and ``dbd_out_release_sva.sv`` and run in the unit testbenches. The two release checkers also run in the top-level tests.
+The same properties, written as concurrent SVA, are bound to the units in ``dv/checkers/dbd_sch_formal_sva.sv``, ``dbd_sch_release_sva.sv``, ``dbd_sch_leave_sva.sv``, ``dbd_out_formal_sva.sv`` and ``dbd_out_release_sva.sv`` and run in the unit testbenches. The release checkers and ``dbd_sch_leave_sva.sv`` also run in the top-level tests.
 
 Running
 -------
@@ -16,6 +16,7 @@ A reach task (``wait_reach``, ``order_reach``, ``leave_reach``) is a bounded che
 The times below are from a run on the revision of commit ``3c3ec6e``, which passed its ten tasks in 648 s with two jobs on a machine shared with other builds.
 ``wait_reach`` was added after that run (commit ``b81d87f``), and the out record wrapper has changed since.
 The times of later runs are in Results (section CI run for ``5837981``, and section CI time for runs held to two cores).
+The leave task became a k-induction after these runs. Its time below is from a run of that task alone (``sby -f dv/formal/dbd_sch_leave.sby leave``) on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -70,10 +71,10 @@ The times of later runs are in Results (section CI run for ``5837981``, and sect
      - 5 s
    * - ``dbd_sch_leave leave``
      - exit of every codeword, pages, quota, 2 VNOs, 6 pages, 8 descriptors
-     - abc bmc3
-     - 17 clocks
+     - smtbmc bitwuzla, k-induction
+     - k = 2
      - pass
-     - 58 s
+     - 89 s
    * - ``dbd_sch_leave leave_reach``
      - a codeword that leaves as a released record
      - abc bmc3
@@ -194,10 +195,10 @@ Properties
      - pass
      - 2 VNOs, 8 descriptors, no flush (the flushes are in the page task)
    * - dbd_sch
-     - Every admitted codeword leaves once: its code release comes once, after its answer (``a_leave_open``), for a record released by out with no event (``a_leave_record``) or with the one drop event of its reason and VNO (``a_leave_drop``), and no event comes without a code release (``a_evt_leaves``). A VNO holds no more pages than its open codewords need, none once they have all left (``a_pages_open``), and never more than its quota (``a_quota``).
-     - bmc3, 17
+     - Every admitted codeword leaves once: its code release comes once, after its answer (``a_leave_open``), for a record released by out with no event (``a_leave_record``) or with the one drop event of its reason and VNO (``a_leave_drop``), and no event comes without a code release (``a_evt_leaves``). A VNO holds no more pages than its open codewords need, none once they have all left (``a_pages_open``), and never more than its quota (``a_quota``). The invariants ``i_*`` are proved with them and are described under Exit proof.
+     - k-induction, k = 2
      - pass
-     - 2 VNOs, 6 pages, 8 descriptors; the depth covers the exit of the first record and the drops before it, not two records for each VNO
+     - 2 VNOs, 6 pages, 8 descriptors, quota at most 4, constant enables and quotas, no FIFO flush
    * - dbd_out
      - The producer index moves by exactly one, only in the clock after a release with every response good (``a_prod_step``). A good release names the oldest started record of its VNO (``a_good_oldest``), every burst of that record has its response (``a_good_answered``), and no error response of that ID came since the ring last restarted (``a_good_no_error``).
      - bmc3, 20
@@ -223,6 +224,26 @@ The induction needs the deficit range and the agreement of the scheduler state w
 With more VNOs the clock bound grows past 100 clocks, which the induction depth would have to exceed, so the task keeps 2 VNOs. The per-step rules of the progress task cover the round over 8 VNOs at full size.
 
 To show that the rules can fail, we ran the progress task once with quantum 1 and C = 3. ``a_fresh_dispatch`` failed at step 26, on the second visit of a VNO whose first codeword had left its deficit negative.
+
+Exit proof
+----------
+
+The leave task proves the exit of every codeword by k-induction at k = 2, so it holds for any number of records, not only the first one.
+The wrapper gives each request a tag {VNO, request number} in its code field, and the induction rests on these invariants:
+
+* Every busy descriptor is in exactly one phase: allocating, answered, with dmp, with out, pending or in the free engine (``i_phase``, ``i_phase_apart``). A refusal is pending with the quota reason from its answer on (``i_deny``).
+* A busy descriptor holds the tag of one open codeword, with the VNO and length of its request, and no two busy descriptors, the request in the check state or the code release on the port share a tag (``i_tag``, ``i_tag_request``, ``i_tag_answered``, ``i_tag_apart``, ``i_tag_check``, ``i_tag_left``, ``i_request``, ``i_request_left``).
+* The end reason held by the pending bit or the free engine agrees with how the codeword must leave (``i_tag_record``, ``i_tag_released``, ``i_tag_drop``).
+* ``used(v)`` equals the pages its descriptors still hold, which is the full count from the grant until the free engine starts, none for a refusal, and the pages not yet cleared in the free engine (``i_used``). The pages of the open codewords of a VNO equal those of its busy descriptors plus the request in the check state and the code release on the port (``i_open_pages``).
+* The admission and free states are legal, the registered picks name a free descriptor and a pending one, and the free engine holds the VNO and page count of its descriptor, with the clear of a page one clock behind its read (``i_adm_state``, ``i_adm_ready``, ``i_answer_idle``, ``i_alloc``, ``i_answer``, ``i_desc_pick``, ``i_pend_pick``, ``i_free_state``, ``i_free``, ``i_free_end``, ``i_free_clear``).
+
+The page bitmap, the free count and the page table are left out, because no exit property depends on which page is taken. They are proved in the page task.
+With yices the induction step at k = 4 gave no answer in 10 minutes, so the task uses bitwuzla, which proves k = 2 in 89 s.
+To check that the proof can fail, we ran it once with ``a_leave_drop`` expecting the quota event for every drop, and the induction step failed at once.
+
+``dbd_sch_leave_sva.sv`` checks the same invariants at full size in the unit and top-level tests, with two changes.
+At full size the code field is a code directory index shared by many codewords, not a unique tag, so the tag invariants are checked per descriptor instead: a busy descriptor holds the VNO, code and length of the request it answered and the end reason of its last end event.
+``i_open_pages`` has no concurrent version for the same reason. Its bound is checked by ``a_pages_open`` of ``dbd_sch_release_sva.sv``, which counts the pages per descriptor.
 
 Reach
 -----
@@ -267,6 +288,6 @@ Left out
 --------
 
 * The release by ``dbd_out`` (good release oldest, producer index, no good release after a bad one) is proved only in the bounded record task, which stops short of the first release, and is checked in simulation by ``dbd_out_release_sva.sv``.
-* The leave task is bounded at 17 clocks, which covers the first record to leave and the drops before it, not two records for each VNO. Its k-induction needs invariants on the page counts and the free engine that are not written yet.
+* The exit proof holds at 2 VNOs, 6 pages and 8 descriptors, with constant enables and quotas and no FIFO flush. A flush on DONE of a disabled VNO is included, because the enables are free constants.
 * Flushes are in the page task only, at full size and 14 clocks.
 * The wait bound is proved at 2 VNOs. At 8 VNOs only its per-step rules are proved.
