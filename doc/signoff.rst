@@ -243,11 +243,13 @@ Runs of this revision:
 * lre_ctrl meets every check (+1.63 ns of slow setup). Its earlier run missed setup by 0.63 ns on the path from the ``rd_data_b`` input through the normalization to the ``norm_b`` outputs, which had no flop inside the sub-unit. The correlator read is now normalized and registered before the lag line, which adds one clock to the estimate (581 clocks at L0 = 96).
 * trk_store meets every check (+1.93 ns). Its earlier run missed setup by 0.25 ns on the symbol store macro's read data, which went through the bank select straight to ``store_rdata``. The store now registers the read word, and trk_rd_hdr and trk_rot drop one input register each, so trk keeps its clock counts. trk_rd_hdr, laid out again for that change, meets every check.
 * lre_corr (4 lanes), trk_rd_sched and ldpc (8 lanes, without the repair after global routing) meet every check. ldpc has the smallest hold margins of the table, +0.04 ns at both corners.
-* sch (32 descriptors) stopped in global routing at 40 um macro halos, with 13,823 overflow in the 114 um channel between two LLR buffer macros whose pin edges face each other. With 120 um halos it routes with no DRC error and meets setup, but misses hold by 0.23 ns at the slow corner and 0.10 ns at the fast one, on the data inputs of its descriptor metadata macros (64 x 32 two-port, 0.65 ns of hold). The flow's repair inserted 4,109 hold buffers to its 0.2 ns margin on estimated wires. sch is not one of ``HOLD_HOOK_UNITS``, and a run with the hold hook has not been made.
+* sch (32 descriptors) stopped in global routing at 40 um macro halos, with 13,823 overflow in the 114 um channel between two LLR buffer macros whose pin edges face each other. With 120 um halos it routes with no DRC error and meets setup, but missed hold by 0.23 ns at the slow corner and 0.10 ns at the fast one, on the data inputs of its descriptor metadata macros (64 x 32 two-port, 0.65 ns of hold), after the flow's repair inserted 4,109 hold buffers to its 0.2 ns margin on estimated wires. Its third run, with the macro hold hook of section Hold hook at 0.5 ns, meets hold at the fast corner (+0.09 ns) and misses it by 0.08 ns at the slow one on one LLR buffer macro data input. That is the best figure, and it stands in the known issues.
 * lre_buf (32 entries) and trk_rot meet every check.
-* det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. It now has 120 um halos.
+* det_samp meets every check, with +0.10 ns of slow setup. Its run was resumed from global routing after the session before ended in detailed routing.
+* det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. With 120 um halos it routes with no DRC error and meets setup, and misses hold by 0.23 ns (slow) and 0.09 ns (fast) on the data inputs of its macros. It runs a third time with the macro hold hook at 1.5 ns.
+* out stopped in global routing at 40 um halos with 73 overflow, in the channels between its record store macros and the left and right core edges. It now has 120 um halos, with which global routing had no overflow.
 
-These units have no run of this revision's sources, because a change of this revision reaches a module they hold: det_buf, det_acq and det_samp (registered sample buffer answers), det_ctx, hdr and out (one loop index per always block). Their README rows, where present, are of the sources before, and ``make pnr_report`` fails them as stale.
+These units have no finished run of this revision's sources, because a change of this revision reaches a module they hold: det_acq (registered sample buffer answers), det_ctx, hdr and out (one loop index per always block). Their rows are left out of the README table.
 
 Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 
@@ -263,7 +265,9 @@ Its flow repair met the 0.2 ns margin at the clock tree and after global routing
 On those paths the launching flop hangs on the register clock tree and the macro on the macro clock tree, which the clock tree step balances with delay buffers.
 The placement estimate put the register tree 0.36 ns later against the macro tree than the routed wires did (launch 2.90 ns and capture 2.58 ns estimated, 1.58 ns and 1.62 ns routed), so the slack of every path into a macro fell by about that much.
 For sch the hook keeps the flow's 0.2 ns margin and sets a hold uncertainty of 0.5 ns on the macro clock pins (``HOLD_MACRO_UNCERTAINTY_sch``) while it repairs, which gives the paths into the macros 0.45 ns more than the others, and it removes that uncertainty again, so later steps and the sign-off check time against ``syn/constraint.sdc``.
-On the clock-tree result of the earlier run this added 785 buffers.
+The hook added 785 buffers, and the metadata macros then met hold, but one data input of an LLR buffer macro missed by 0.08 ns at the slow corner.
+That input is driven straight from a flop with no hold buffer, because at the clock tree its slack was +0.94 ns: the estimate put its launch clock at 4.0 ns and the macro clock at 2.53 ns, where the routed wires give 1.90 ns and 1.38 ns.
+The error grows with the depth of the register tree, so 0.5 ns does not cover every macro input, and det_buf, which missed hold on its macro inputs by 0.23 ns without the hook, takes 1.5 ns.
 
 Gate-level checks
 =================
