@@ -155,7 +155,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on
 
 ## Known issues
 
-- Layout: sch (32 descriptors) misses hold by 0.229 ns at the slow corner and 0.103 ns at the fast one on the data inputs of its metadata macros (`make pnr`, second attempt on the legal RTL, after a first that overflowed in global routing at 40 um halos), because the flow's hold repair stops at its 0.2 ns margin on estimated wires; a run with the hold hook has not been made.
+- Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of three runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
 - Layout: det_buf (120 um halos) misses hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error that sch shows; its run with the macro hold hook has not finished.
 - Layout: det_acq, det_ctx, hdr and out have no finished run of this revision's sources (`make pnr`), because this revision changed a module of each (registered sample buffer answers, one loop index per always block); their rows are left out of the table.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
