@@ -12,9 +12,9 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``a7d84e1``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs and the whole-block gate-level test, so cores, memory and disk were shared.
-It was green in 2,635 s, or 44 minutes.
-The commits after ``a7d84e1`` change documents, layout settings of det_buf and the README table only.
+We ran it on a clean clone of commit ``d93f0db``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
+It was green in 2,114 s, or 35 minutes.
+The commits after ``d93f0db`` change documents, layout settings and the README table only.
 
 .. list-table::
    :header-rows: 1
@@ -25,24 +25,24 @@ The commits after ``a7d84e1`` change documents, layout settings of det_buf and t
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (63 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (38 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (33 s).
+     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (21 s).
    * - Tests
      - ``make test``
-     - All 173 entries of ``dv/tests.txt`` pass (123 unit and back-end runs with the ``meet_*`` benches, 46 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (2,058 s).
+     - All 178 entries of ``dv/tests.txt`` pass (123 unit and back-end runs with the ``meet_*`` benches, 51 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (1,550 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 98.9% of lines (8,092 of 8,179) and 98.2% of branches (3,853 of 3,923), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (5 s).
+     - 99.0% of lines (8,094 of 8,179) and 98.3% of branches (3,855 of 3,923), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (7 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass (212 s). The dispatch wait bound (2 VNOs) and the record order (2 VNOs, 8 descriptors) are proved by k-induction, codeword exit and pages are bounded at 17 clocks, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (286 s). The dispatch wait bound (2 VNOs), the record order (2 VNOs, 8 descriptors) and the codeword exit with its page counts (2 VNOs, 6 pages, 8 descriptors) are proved by k-induction, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (264 s).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (212 s).
 
-On commit ``815d522`` the same run beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
+On commit ``a7d84e1`` the same run beside three layout runs and the whole-block gate-level test was green in 2,635 s with 173 entries, on commit ``815d522`` beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -330,10 +330,10 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 170 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 43 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 178 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 51 top-level scenarios and 4 model scripts.
 ``meet_btp plan_write_at_scan_read`` has since gained a check that the scan load is granted one clock after the write.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 43 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 51 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -353,7 +353,7 @@ Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq
 * Each of the 8 lines is raised only by its own VNO's record or drop, the line follows the mask, W1C clears it, and SLVERR gives halt and RESTART.
 * A status clear (from 3 clocks before to 3 after, with the bit clear and set before) and a mask write (from 2 before to 2 after, and back from 1 before to 1 after) are swept over the clock in which a record sets RECORD (``irq_clear_sweep``, ``irq_mask``).
 * The same sweeps run over the clock in which a 'no detect' drop sets DROP (``irq_drop_sweep``) and an injected SLVERR sets BUS_ERROR (``irq_bus_error_sweep``). In both, every other line is held in every clock of the sweep, one of them high.
-* ``irq_drop_reasons`` raises DROP by 'overrun', 'header error', 'header mismatch' and 'quota' drops, each on its own VNO while every other line is held in every clock, one of them high. Each reason runs once under a mask of DROP and, except 'overrun', once under a mask without it. Once the counter reads the drop, the status reads DROP in the next access, and the other way round under the second mask. Status writes of the other bits leave the line high, mask writes move it and a write of one to DROP clears it. No write is aimed at the clock of the set. This scenario came after the CI run and was run alone with ``scripts/run_top.sh``.
+* ``irq_drop_reasons`` raises DROP by 'overrun', 'header error', 'header mismatch' and 'quota' drops, each on its own VNO while every other line is held in every clock, one of them high. Each reason runs once under a mask of DROP and, except 'overrun', once under a mask without it. Once the counter reads the drop, the status reads DROP in the next access, and the other way round under the second mask. Status writes of the other bits leave the line high, mask writes move it and a write of one to DROP clears it. No write is aimed at the clock of the set.
 * ``quota_exact`` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
 Three top-level scenarios test the timing fixes of this revision in det, lre and trk (``dv/model/dbd_model/scen_queue.py``), and the CI run above includes them:
@@ -542,7 +542,7 @@ The expected outcome is the same in every one of these clocks, which is why the 
 * ``meet_disable_at_release``: a ``VNO_CTRL`` write of 0 swept over 5 releases, the VNO enabled again before the next strobe. Each record must be written, counted and leave no page, with no 'flushed' drop.
 * ``meet_restart_at_error``: a RESTART placed from E - 1 to E + 2 of an error response E that halts the ring (one-burst records of the rate 1/3 code). With C at E or before, HALTED must still be set 2,000 clocks later, and with C after E the ring must restart by itself. BUS_ERROR sets one clock after the response in this revision, and the aim relies on that distance, so another distance would fail the run.
 
-Each was run once with ``scripts/run_top.sh``, without coverage counters, and passes. They have not yet run under ``make test``.
+Each passes alone with ``scripts/run_top.sh`` and in the CI run of ``d93f0db``.
 A copy of ``meet_cons_at_prod`` whose swept write went to ``VNO_QUOTA`` failed on the ``RING_CONS`` read after the first point and then on the waiting codeword, which never left, and a first version of ``meet_restart_at_error`` that took BUS_ERROR to set in the clock of the response failed on HALTED at E + 1, so the reads after each point do decide the outcome.
 The rows marked near or no above have no same-clock test at the top level.
 
@@ -579,7 +579,7 @@ At the eta of every scenario (0x4000) the model itself detects about a quarter o
 We found a weakness by reading the testbenches and scripts and have not fixed it: ``target_isolation_no_loss`` checks only B's losses (section Targets).
 
 The top-level testbench, its ADC model and the gate-level stand-in read the vector files through ``dv/common/dbd_vector_pkg.sv``, which checks every field whole against the number format that reads it, so a field such as ``12g4`` fails the run with its file, line and field number.
-This check came after the CI run, and it was run on ``one_carrier_qpsk`` and ``target_isolation`` and on copies of their files with one field corrupted, not on the other scenarios.
+Every scenario of the CI run of ``d93f0db`` read its files through it. Corrupted fields were tried on copies of the files of ``one_carrier_qpsk`` and ``target_isolation`` only.
 
 The ``meet_out`` and ``meet_btp`` benches place a request in the exact clock by internal signals of out and btp, which they read only through the ports of bound modules (``dbd_out_probe`` and ``dbd_btp_sva``), as ``meet_ldpc`` does through ``dbd_ldpc_probe``, so a rename inside the RTL fails at the bind alone.
 ``meet_ldpc``, ``meet_hdr`` and ``meet_det`` use only the ports of their unit.

@@ -75,14 +75,14 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `a7d84e1` (44 minutes on the shared eight-core machine beside three layout runs and the gate-level test); the commits after it change documents and layout settings only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on the shared eight-core machine beside three layout runs); the commits after it change documents and layout settings only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
 | Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
-| Self-checking tests | all 173 entries of `dv/tests.txt` pass, 46 of them top-level scenarios, and no tool warning without a waiver | `make test` |
-| 90% of lines and branches, test plan cover points | 98.9% of lines, 98.2% of branches, 24 of 24 cover points, 22 of 22 checker cover points | `make coverage` |
+| Self-checking tests | all 178 entries of `dv/tests.txt` pass, 51 of them top-level scenarios, and no tool warning without a waiver | `make test` |
+| 90% of lines and branches, test plan cover points | 99.0% of lines, 98.3% of branches, 24 of 24 cover points, 22 of 22 checker cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
