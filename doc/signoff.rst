@@ -245,11 +245,12 @@ Runs of this revision:
 * lre_corr (4 lanes), trk_rd_sched and ldpc (8 lanes, without the repair after global routing) meet every check. ldpc has the smallest hold margins of the table, +0.04 ns at both corners.
 * sch (32 descriptors) stopped in global routing at 40 um macro halos, with 13,823 overflow in the 114 um channel between two LLR buffer macros whose pin edges face each other. With 120 um halos it routes with no DRC error and meets setup, but missed hold by 0.23 ns at the slow corner and 0.10 ns at the fast one, on the data inputs of its descriptor metadata macros (64 x 32 two-port, 0.65 ns of hold), after the flow's repair inserted 4,109 hold buffers to its 0.2 ns margin on estimated wires. Its third run, with the macro hold hook of section Hold hook at 0.5 ns, meets hold at the fast corner (+0.09 ns) and misses it by 0.08 ns at the slow one on one LLR buffer macro data input. That is the best figure, and it stands in the known issues.
 * lre_buf (32 entries) and trk_rot meet every check.
-* det_samp meets every check, with +0.10 ns of slow setup, and det_ctx meets every check. Its run was resumed from global routing after the session before ended in detailed routing.
+* det_samp meets every check, with +0.10 ns of slow setup, and det_ctx meets every check.
+* hdr meets every check with the hold hook (+0.08 ns of slow hold), on the current RTL. Its run was resumed from global routing after the session before ended in detailed routing.
 * det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. With 120 um halos it routes with no DRC error and meets setup, and misses hold by 0.23 ns (slow) and 0.09 ns (fast) on the data inputs of its macros. It runs a third time with the macro hold hook at 1.5 ns.
 * out stopped in global routing at 40 um halos with 73 overflow, in the channels between its record store macros and the left and right core edges. With 120 um halos it routes with no overflow and no DRC error and meets setup (+1.24 ns), but misses hold by 0.15 ns (slow) and 0.002 ns (fast) on the data inputs of its record store macros (256 x 32 two-port), although the hold hook repaired every path to 0.35 ns after the clock tree. A run with the macro hold uncertainty was not made, because it would not have finished within the session.
 
-These units have no finished run of this revision's sources, because a change of this revision reaches a module they hold: det_acq (registered sample buffer answers) and hdr (one loop index per always block). Their rows are left out of the README table.
+det_acq has no finished run of this revision's sources, because the registered sample buffer answers of this revision reach it. Its row is left out of the README table.
 
 Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 

@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch, det_buf and out (hold on SRAM macro inputs) and for det_acq and hdr, which have no finished run of this revision's sources (Known issues).
+This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch, det_buf and out (hold on SRAM macro inputs) and for det_acq, which has no finished run of this revision's sources (Known issues).
 
 ## Features
 
@@ -91,7 +91,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 33 of the 36 runs of `LAYOUT_UNITS` that have a run of this revision's sources (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 34 of the 37 runs of `LAYOUT_UNITS` that have a run of this revision's sources (Layout), not by every unit | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of this revision without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of this revision without buffers | `make gl_test GL_BUFFERS=0` |
 
@@ -117,6 +117,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
+| hdr | full | 32583 | 0.534 | 0 | 0 | 0.711 | 0.084 | 3.168 | 0.067 |
 | btp | full | 21168 | 0.345 | 0 | 0 | 0.461 | 0.111 | 5.268 | 0.154 |
 | ddc | NCAR=1 DDC_NSTAGE=1 | 32294 | 0.436 | 0 | 0 | 2.740 | 0.312 | 6.245 | 0.155 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
@@ -160,7 +161,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of three runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
 - Layout: det_buf (120 um halos) misses hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error that sch shows; its run with the macro hold hook has not finished.
 - Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error of sch; a run with the macro hold hook was not made, because it would not finish within the session.
-- Layout: det_acq and hdr have no finished run of this revision's sources (`make pnr`), because this revision changed a module of each (registered sample buffer answers, one loop index per always block); their rows are left out of the table.
+- Layout: det_acq has no finished run of this revision's sources (`make pnr`), because this revision changed a module of it (registered sample buffer answers); its row is left out of the table.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
