@@ -112,7 +112,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, det_samp, sch and ldpc were laid out in this session on the sources of this revision, whichever of them finished, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_ctx, det_buf, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
