@@ -247,7 +247,7 @@ Runs of this revision:
 * lre_buf (32 entries) and trk_rot meet every check.
 * det_samp meets every check, with +0.10 ns of slow setup, and det_ctx meets every check.
 * hdr meets every check with the hold hook (+0.08 ns of slow hold), on the current RTL. Its run was resumed from global routing after the session before ended in detailed routing.
-* det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. With 120 um halos it routes with no DRC error and meets setup, and misses hold by 0.23 ns (slow) and 0.09 ns (fast) on the data inputs of its macros. It runs a third time with the macro hold hook at 1.5 ns.
+* det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. With 120 um halos it routes with no DRC error and meets setup, and misses hold by 0.23 ns (slow) and 0.09 ns (fast) on the data inputs of its macros. Its third run repaired the paths into its macros under 1.5 ns of hold uncertainty at the macro clock pins. The hold buffers on the macro address inputs then left 20 setup failures after global routing, repair brought them to -0.11 ns, and the last incremental global route stopped on congestion, so det_buf keeps the flow's repair and its second run stands in the known issues.
 * out stopped in global routing at 40 um halos with 73 overflow, in the channels between its record store macros and the left and right core edges. With 120 um halos it routes with no overflow and no DRC error and meets setup (+1.24 ns), but misses hold by 0.15 ns (slow) and 0.002 ns (fast) on the data inputs of its record store macros (256 x 32 two-port), although the hold hook repaired every path to 0.35 ns after the clock tree. A run with the macro hold uncertainty was not made, because it would not have finished within the session.
 
 det_acq has no finished run of this revision's sources, because the registered sample buffer answers of this revision reach it. Its row is left out of the README table.
@@ -268,7 +268,7 @@ The placement estimate put the register tree 0.36 ns later against the macro tre
 For sch the hook keeps the flow's 0.2 ns margin and sets a hold uncertainty of 0.5 ns on the macro clock pins (``HOLD_MACRO_UNCERTAINTY_sch``) while it repairs, which gives the paths into the macros 0.45 ns more than the others, and it removes that uncertainty again, so later steps and the sign-off check time against ``syn/constraint.sdc``.
 The hook added 785 buffers, and the metadata macros then met hold, but one data input of an LLR buffer macro missed by 0.08 ns at the slow corner.
 That input is driven straight from a flop with no hold buffer, because at the clock tree its slack was +0.94 ns: the estimate put its launch clock at 4.0 ns and the macro clock at 2.53 ns, where the routed wires give 1.90 ns and 1.38 ns.
-The error grows with the depth of the register tree, so 0.5 ns does not cover every macro input, and det_buf, which missed hold on its macro inputs by 0.23 ns without the hook, takes 1.5 ns.
+The error grows with the depth of the register tree, so 0.5 ns does not cover every macro input. A wider uncertainty reaches the macro address inputs too, whose setup is short, and on det_buf 1.5 ns turned the hold miss into a setup miss. Repairing hold on the routed wires, which the stock flow has no step for, or one clock tree for the macros and the registers, would remove the error at its source.
 
 Gate-level checks
 =================

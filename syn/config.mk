@@ -159,15 +159,15 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0.2)
 # hold uncertainty at the macro clock pins (785 more buffers on the earlier clock-tree result).
 # With 0.5 ns sch still missed hold by 0.08 ns after detailed routing, on an LLR buffer macro input
 # that needed no hold buffer at the clock tree, with +0.94 ns estimated there. det_buf missed hold
-# the same way, by 0.23 ns on the data inputs of its sample buffer macros, and takes 1.5 ns.
-HOLD_HOOK_UNITS = det_sym out hdr det_winq sch det_buf
+# the same way, by 0.23 ns on the data inputs of its sample buffer macros. With the hook at 1.5 ns
+# its hold buffers on the macro address inputs left -0.11 ns of setup after global routing, whose
+# last incremental pass then stopped on congestion, so det_buf keeps the flow's repair.
+HOLD_HOOK_UNITS = det_sym out hdr det_winq sch
 HOLD_MARGIN_det_sym = 0.05
 HOLD_MARGIN_det_winq = 0.05
 HOLD_MARGIN_out = 0.05
 HOLD_HOOK_MARGIN_sch = 0.2
 HOLD_MACRO_UNCERTAINTY_sch = 0.5
-HOLD_HOOK_MARGIN_det_buf = 0.2
-HOLD_MACRO_UNCERTAINTY_det_buf = 1.5
 export HOLD_HOOK_MARGIN = $(or $(HOLD_HOOK_MARGIN_$(UNIT)),0.35)
 export HOLD_HOOK_MACRO_UNCERTAINTY = $(HOLD_MACRO_UNCERTAINTY_$(UNIT))
 export HOLD_HOOK_BUFFER_PERCENT = 60
