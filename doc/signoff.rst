@@ -268,7 +268,7 @@ The placement estimate put the register tree 0.36 ns later against the macro tre
 For sch the hook keeps the flow's 0.2 ns margin and sets a hold uncertainty of 0.5 ns on the macro clock pins (``HOLD_MACRO_UNCERTAINTY_sch``) while it repairs, which gives the paths into the macros 0.45 ns more than the others, and it removes that uncertainty again, so later steps and the sign-off check time against ``syn/constraint.sdc``.
 The hook added 785 buffers, and the metadata macros then met hold, but one data input of an LLR buffer macro missed by 0.08 ns at the slow corner.
 That input is driven straight from a flop with no hold buffer, because at the clock tree its slack was +0.94 ns: the estimate put its launch clock at 4.0 ns and the macro clock at 2.53 ns, where the routed wires give 1.90 ns and 1.38 ns.
-The error grows with the depth of the register tree, so 0.5 ns does not cover every macro input. A wider uncertainty reaches the macro address inputs too, whose setup is short, and on det_buf 1.5 ns turned the hold miss into a setup miss. Repairing hold on the routed wires, which the stock flow has no step for, or one clock tree for the macros and the registers, would remove the error at its source.
+The error grows with the depth of the register tree, so 0.5 ns does not cover every macro input. A wider uncertainty reaches the macro address inputs too, whose setup is short, and on det_buf 1.5 ns turned the hold miss into a setup miss. We have not tried a hold repair on the routed wires, for which the stock flow has no step, or a clock tree without a separate macro branch.
 
 Gate-level checks
 =================
