@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not yet release 1.0. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. This revision fixes the three layout timing misses of the revision before in the RTL: lre_ctrl and trk_store register a read that reached a port, and det_buf registers its four answers, so it has no path from an input to an output. Not met: the layout checks of `make pnr` for sch, det_buf and out (hold on SRAM macro inputs) and for det_acq, which has no finished run of this revision's sources (Known issues).
+This revision is not release 1.0, because `make pnr` is not met on every unit. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. Of the 38 runs of `LAYOUT_UNITS`, 34 meet every check on this revision's sources, sch, det_buf and out miss hold by 0.08 to 0.23 ns on SRAM macro data inputs after two or three attempts each, and det_acq has no finished run (Known issues).
 
 ## Features
 
@@ -91,7 +91,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 34 of the 37 runs of `LAYOUT_UNITS` that have a run of this revision's sources (Layout), not by every unit | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 34 of the 38 runs of `LAYOUT_UNITS` (Layout); sch, det_buf and out miss hold on SRAM macro data inputs, and det_acq has no finished run | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of this revision without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of this revision without buffers | `make gl_test GL_BUFFERS=0` |
 
