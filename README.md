@@ -161,7 +161,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of three runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
 - Layout: det_buf misses hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (`make pnr`, best of three runs on these sources: overflow at 40 um halos, this figure at 120 um, and with the macro hold hook at 1.5 ns a setup miss on the macro address inputs and congestion in global routing), the clock-tree estimate error of sch.
 - Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error of sch; a run with the macro hold hook was not made, because it would not finish within the session.
-- Layout: det_acq has no finished run of this revision's sources (`make pnr`), because this revision changed a module of it (registered sample buffer answers); its row is left out of the table.
+- Layout: det_acq has no finished run of this revision's sources (`make pnr`), because this revision changed a module of it (registered sample buffer answers) and its first run was still in detailed routing, at 14,844 violations after two optimization iterations, when the session ended; its row is left out of the table.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
