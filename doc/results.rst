@@ -330,10 +330,11 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 178 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 51 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 179 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 52 top-level scenarios and 4 model scripts.
+``irq_drop_more_reasons`` was added after the CI run and was run alone with ``scripts/run_top.sh``.
 ``meet_btp plan_write_at_scan_read`` has since gained a check that the scan load is granted one clock after the write.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 51 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 52 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -354,6 +355,7 @@ Directed top-level tests of the per-VNO interrupt (``dv/model/dbd_model/scen_irq
 * A status clear (from 3 clocks before to 3 after, with the bit clear and set before) and a mask write (from 2 before to 2 after, and back from 1 before to 1 after) are swept over the clock in which a record sets RECORD (``irq_clear_sweep``, ``irq_mask``).
 * The same sweeps run over the clock in which a 'no detect' drop sets DROP (``irq_drop_sweep``) and an injected SLVERR sets BUS_ERROR (``irq_bus_error_sweep``). In both, every other line is held in every clock of the sweep, one of them high.
 * ``irq_drop_reasons`` raises DROP by 'overrun', 'header error', 'header mismatch' and 'quota' drops, each on its own VNO while every other line is held in every clock, one of them high. Each reason runs once under a mask of DROP and, except 'overrun', once under a mask without it. Once the counter reads the drop, the status reads DROP in the next access, and the other way round under the second mask. Status writes of the other bits leave the line high, mask writes move it and a write of one to DROP clears it. No write is aimed at the clock of the set.
+* ``irq_drop_more_reasons`` runs the same checks under a mask of DROP for one 'carrier disabled', one 'plan conflict' and one 'flushed' drop, each the only window outcome of its VNO. The first is a window planned 2,000 clocks after its carrier was disabled, the second a window that starts 8 symbols after a detected burst of another VNO on a 2 Msym/s carrier, and the third a long codeword whose VNO is disabled during its payload. The counter and the status read 0 once the other lines are held, and after the clear the nine drop counters of the VNO read that one drop. A copy of the scenario with eleven wrong expectations per drop (among them the own line held, DROP clear after the counter, the line high after the clear and the counter at 2) failed on each of the 33.
 * ``quota_exact`` predicts every admission of a VNO whose responses are held, with the exact quota drop count and records.
 
 Three top-level scenarios test the timing fixes of this revision in det, lre and trk (``dv/model/dbd_model/scen_queue.py``), and the CI run above includes them:
@@ -570,8 +572,9 @@ The random scenarios check timing-dependent outcomes with some margins:
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.
 DROP is swept on 'no detect' drops only, whose clock ``irq_drop_sweep`` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase).
-The other drop reasons set DROP in a clock that the stimulus does not fix, so ``irq_drop_reasons`` checks them away from that clock. It compares the counter and the status in consecutive APB accesses, so a counter and a DROP bit that change a few clocks apart would pass.
-'Carrier disabled' and 'flushed' drops are checked against DROP and the ``IRQ`` register only at the end of the random scenarios, where DROP stands for every drop of the VNO. No top-level test checks DROP after a 'plan conflict' drop alone.
+The other drop reasons set DROP in a clock that the stimulus does not fix, so ``irq_drop_reasons`` and ``irq_drop_more_reasons`` check them away from that clock. Both compare the counter and the status in consecutive APB accesses, so a counter and a DROP bit that change a few clocks apart would pass.
+They check 'overrun', 'plan conflict', 'carrier disabled' and 'flushed' drops under a mask of DROP only.
+Each of the last three is produced in one way only, so a window that meets a full queue, a queued window whose carrier is disabled and a codeword flushed from its VNO's queue are not checked against DROP on their own.
 The DROP that the 'bus error' drop sets in ``irq_bus_error_sweep`` is masked and left out of its comparison.
 
 At the eta of every scenario (0x4000) the model itself detects about a quarter of noise-only windows, as the det note states for inputs below 128 LSB.

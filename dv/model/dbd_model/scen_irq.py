@@ -840,6 +840,119 @@ def irq_drop_reasons():
                          check=check)
 
 
+# D: DROP SET BY PLAN CONFLICT, CARRIER DISABLED AND FLUSHED DROPS
+
+def _drop_counters(vno, reason):
+    """Reads of the nine drop counters of a VNO: one drop of the reason and none of any other."""
+    base = _base()
+    return [_r(base.stat_reg(vno, records.EVT_DROP[other]), int(other == reason)) for other in records.DROP_REASONS]
+
+
+def irq_drop_more_reasons():
+    """DROP and irq for one 'carrier disabled', one 'plan conflict' and one 'flushed' drop, each the only window
+    outcome of its own VNO (3, 1 and 5) and each under VNO_IRQ_MASK set to DROP.
+
+    A record of VNO 2 (mask RECORD) on the 16 Msym/s carrier 0 raises irq[2] first, and the line must stay high
+    in every clock until the last write of the run clears RECORD. The drops then follow one at a time:
+
+    * 'carrier disabled': carrier 2 (16 Msym/s) is disabled, and VNO 3's window on it comes 2,000 clocks later
+      with a burst on air;
+    * 'plan conflict': on the 2 Msym/s carrier 1, VNO 1's window starts 8 symbols after a burst of VNO 2, so its
+      span starts before the end of that detected burst's preamble and det drops it. VNO 2's record of that
+      burst sets RECORD again, which is already set;
+    * 'flushed': VNO 5 is disabled during the payload of its long-code burst, so the codeword is flushed when it
+      finishes demapping.
+
+    Each drop is checked as in irq_drop_reasons under a mask of DROP. From before the drop, while its counter and
+    status still read 0, every other line stays as it is in every clock, and every other VNO_STATUS reads no drop.
+    The status reads DROP once the counter of the reason reads 1, the line follows the status and mask writes,
+    and a write of one to DROP clears the bit and lowers the line. After each drop the VNO's nine drop counters
+    read one drop of that reason only. VNOs 0, 4, 6 and 7 have every status bit enabled and no slot, so an event
+    of theirs would move a held line.
+
+    Not checked: the clock in which each drop sets DROP, and these reasons under a mask without DROP."""
+    base = _base()
+    rng = gen.rng_for('irq_drop_more_reasons/impairments')
+    level = 4000.0
+    carriers = [
+        gen.Carrier(index=0, rate=16e6, centre=-20e6, rolloff=1, uwsel=0, l0=64, win=16, loop=0xA5, amplitude=level),
+        gen.Carrier(index=1, rate=2e6, centre=5e6, rolloff=1, uwsel=1, l0=96, win=16, loop=0xA5, amplitude=level),
+        gen.Carrier(index=2, rate=16e6, centre=20e6, rolloff=1, uwsel=3, l0=64, win=16, loop=0xA5, amplitude=level),
+    ]
+    masks = {1: DROP, 2: RECORD, 3: DROP, 5: DROP}
+    vnos = [base.Vno(v, ring_base=0x10000000 + 0x100000 * v, ring_stride=3, plan_base=8 * v, plan_cap=4,
+                     irq_mask=masks.get(v, W1C)) for v in range(8)]
+    vno_list = list(range(8))
+    slow = carriers[1].clocks_per_symbol
+    fast = carriers[0].clocks_per_symbol
+    others = {vno: _others(vno, vno_list, {2}) for vno in vno_list}
+
+    def at(clocks):
+        return clocks / slow
+
+    def segment(vno, reason):
+        counter = base.stat_reg(vno, records.EVT_DROP[reason])
+        lines = _drop_raised(vno, counter, 1, 0x04, others[vno])
+        # Read the counter and status clear once the other lines are held, so the drop must fall inside the hold.
+        lines[2:2] = [_r(counter, 0), _r(_status(vno), 0, STATUS_MASK)]
+        return lines + _drop_counters(vno, reason)
+
+    # the held line
+    slots = [gen.Slot(0, 2, FIRST, SHORT_SYMBOLS, 0x08)]
+    sends = [base.Transmit(impairment=_impairment(rng))]
+    ops = [(0, 0, [_allow(0x04)]),
+           (0, at((FIRST - 100) * fast), [_poll(_prod(2), 1, 0xFFFF), _wait(16), _irq(0x04), _r(IRQ_REG, 0x04),
+                                          _fix(0xFF, 0x04)])]
+
+    # carrier disabled: carrier 2 off well before VNO 3's window
+    disable = 10000
+    car2 = carriers[2]
+    late_writes = [(0, at(disable), base.car_reg(2, base.CAR_CTRL), base.car_ctrl(car2, 0))]
+    slots.append(gen.Slot(2, 3, int((disable + 2000) / car2.clocks_per_symbol), SHORT_SYMBOLS, 0x08))
+    sends.append(base.Transmit(impairment=_impairment(rng)))
+    ops.append((0, at(disable + 200), segment(3, 'carrier_disabled')))
+
+    # plan conflict: VNO 1's window inside the preamble of VNO 2's burst
+    pacer = 400
+    length = SHORT_SYMBOLS + 32     # the short code after an L0 = 96 preamble
+    slots += [gen.Slot(1, 2, pacer, length, 0x08), gen.Slot(1, 1, pacer + 8, length, 0x08)]
+    sends += [base.Transmit(impairment=_impairment(rng)), base.Transmit(present=False)]
+    ops.append((0, pacer - 25, segment(1, 'plan_conflict')))
+
+    # flushed: VNO 5 disabled 8,000 clocks into its long burst
+    flush = 34000
+    off = flush + 8000
+    slots.append(gen.Slot(0, 5, int(flush / fast), LONG_SYMBOLS, 0x40))
+    sends.append(base.Transmit(modcod_index=6, impairment=_impairment(rng)))
+    late_writes.append((0, at(off), base.vno_reg(5, base.VNO_CTRL), 0))
+    ops.append((0, at(off + 400), segment(5, 'flushed')))
+
+    # the held line falls last, after VNO 2's second record
+    pacer_end = (pacer + length) * slow
+    ops.append((0, at(pacer_end + 400), [
+        _poll(_prod(2), 2, 0xFFFF), _wait(16)] + _statuses(vno_list, {2: RECORD}) + [
+        _irq(0x04), _fix(0, 0), _wi(_status(2), RECORD, 0x04, 0), _r(IRQ_REG, 0), _allow(0)]))
+    phase = base.Phase(superframe_symbols=int(at(pacer_end)) + 200, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, level, 16e6)
+    wanted = {1: 'plan_conflict', 3: 'carrier_disabled', 5: 'flushed'}
+
+    def check(sc, outcomes, back):
+        # VNO 5's codeword is decoded in the model and flushed when its records are numbered
+        _expect_outcomes('irq_drop_more_reasons', outcomes, {
+            2: ['record', 'record'], 1: ['plan_conflict'], 3: ['carrier_disabled'], 5: ['record']})
+        for vno in vno_list:
+            for reason in records.DROP_REASONS:
+                got = back.stats.get((vno, records.EVT_DROP[reason]), 0)
+                if got != int(wanted.get(vno) == reason):
+                    raise ValueError('irq_drop_more_reasons: the model counts %d %s drops of VNO %d' % (
+                        got, reason, vno))
+        if back.records.get(5):
+            raise ValueError('irq_drop_more_reasons: the model writes a record of VNO 5')
+
+    return base.Scenario('irq_drop_more_reasons', carriers, vnos, {3: QPSK_SHORT, 6: QPSK_LONG}, [1, 6], [phase],
+                         noise_sigma=sigma, late_writes=late_writes, late_ops=ops, check=check)
+
+
 SCENARIOS = {
     'irq_vno_lines': irq_vno_lines,
     'irq_mask': irq_mask,
@@ -849,4 +962,5 @@ SCENARIOS = {
     'irq_bus_error_sweep': irq_bus_error_sweep,
     'quota_exact': quota_exact,
     'irq_drop_reasons': irq_drop_reasons,
+    'irq_drop_more_reasons': irq_drop_more_reasons,
 }

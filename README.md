@@ -183,7 +183,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Test gap: `acq_overrun_crowd` predicts its overruns from engine clock bounds of 0.75 to 1.5 times the specified figure, and in `acq_overrun_edge`, which tests a window that has lost exactly its oldest span word and one a word short of that, the windows that must not overrun rest on the engine reading a span within 640 clocks (at least 2.4 times that figure). The overwritten check of a burst's symbol reads has no edge test, because their clocks depend on lre, hdr and sch timing that the specification leaves free.
 - Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too.
 - Test gap: the interrupt sweeps take the set clock from the `irq` port, so they rest on the specified one-clock delay, and `irq_drop_reasons` aims no write at the set clock.
-- Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus. `irq_drop_reasons` checks DROP, irq, clear and mask for 'overrun', 'header error', 'header mismatch' and 'quota' drops away from that clock, 'carrier disabled' and 'flushed' drops are checked on DROP at the end of the random scenarios only, and no top-level test checks DROP after a 'plan conflict' drop alone.
+- Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus. 'Overrun', 'plan conflict', 'carrier disabled' and 'flushed' drops are checked under a mask of DROP only, and the last three in one way each (`irq_drop_more_reasons`).
 - Test gap: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design.
 - Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too, because the threshold holds as designed only from 128 LSB of noise.
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
