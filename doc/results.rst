@@ -384,6 +384,11 @@ Each carrier has an empty window and then a window with a 16APSK burst 101 symbo
 
 Records and statistics are exact (2 overruns per VNO of carriers 0 and 2, a record and a 'no detect' per VNO of carriers 1 and 3). The run passed with 583 checks (``scripts/run_top.sh acq_overrun_edge``, about 25 s of simulation).
 
+The det unit seeds ``read_overwritten`` and ``read_one_short`` test the same edge for a burst's symbol reads, which the top level cannot hold because lre, hdr and sch decide their clocks.
+The bench keeps one burst in the burst slot behind a late header rejection and another in the admission wait, and stops each carrier's samples for 7,000 clocks once the oldest word that the held read needs is overwritten, or one word before that.
+In the first seed the two bursts must end as an 'overrun' counted by det and with END ABORT before any PAY symbol, and in the second with END DONE.
+Both passed, the held reads fell at least 3,250 clocks inside the holds in a traced copy of the bench, and each of the four cases failed with its stream moved by one word against unchanged expected files.
+
 Three top-level scenarios reset the block in mid traffic.
 In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the second burst, while the write responses of the first burst's record are held back, and the superframes after it are checked as in any scenario.
 ``reset_first_access`` and ``reset_first_setup`` reset twice in the same way. After the first reset they write ``RING_BASE`` of VNO 1, and after the second they read ``DET_ETA``, which must read 0.

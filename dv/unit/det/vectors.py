@@ -16,6 +16,8 @@ CLOCK_HZ = 80e6
 MC_QPSK = (1 << 16) | (3 << 2)                  # QPSK, code 3, short
 MC_APSK = (1 << 16) | (90 << 6) | (6 << 2) | 2    # 16APSK, code 6, short
 EMPTY_WINDOWS = 48
+READ_EDGES = ('read_overwritten', 'read_one_short')
+HOLD_CLOCKS = 7000
 
 
 @dataclass
@@ -41,6 +43,8 @@ class Lane:
     cut: tuple = None    # (n, g[, low]): disabled g clocks after the write of sample n, the next lane enabled low
                          # clocks later (300 when not given)
     phase: tuple = None  # (residue, modulus) of every sample's clock, None for a random offset
+    hold: tuple = None   # (burst, phase, words, clocks): the stream stops for clocks once its word count is words
+                         # past the oldest word that the first read of the burst in phase needs
 
 
 @dataclass
@@ -260,6 +264,26 @@ def directed(seed_name, rng):
         for helper in helpers:
             helper.count = int(clocks // helper.period)
         return epochs + [last] + helpers, 0
+    if seed_name in READ_EDGES:
+        # Carrier 1 keeps its second burst in the burst slot until the late header decision of its first, and
+        # carrier 5 keeps its burst in the admission wait. Each stream stops while the held read is due, with
+        # the oldest word the read needs just overwritten or one word short of that. A hold starts about
+        # 4 rsize samples after the header of its burst, and the read is aimed about 3,000 clocks into it.
+        rsize = 512
+        words = rsize + 1 if seed_name == 'read_overwritten' else rsize
+        burst_samples = 2 * (64 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK))
+        slot_lane = Lane(1, 3, 64, 4, 2, 0, rsize, 0xB8, 6000, hold=(1, 'collect', words, HOLD_CLOCKS))
+        first = Plan(1, 2, 0, 400.3, 0, MC_QPSK, passes=False)
+        second = Plan(1, 3, 1, first.at + burst_samples + 150.6, 1, MC_QPSK)
+        header_end = first.at + 2 * (64 + HDR_SYMBOLS)
+        first.hdelay = int((second.at + 4 * rsize - header_end) * slot_lane.period) + 3000
+        slot_lane.bursts = [first, second]
+        slot_lane.count = int(second.at) + 4 * rsize + 600
+        admission_lane = Lane(5, 3, 64, 4, 1, 600, rsize, 0xB8, 6000, hold=(0, 'payload', words, HOLD_CLOCKS))
+        admission_lane.bursts = [Plan(5, 6, 0, 300.5, -1, MC_QPSK,
+                                      adelay=int(4 * rsize * admission_lane.period) + 2750)]
+        admission_lane.count = 300 + 2 * (64 + HDR_SYMBOLS) + 4 * rsize + 600
+        return [slot_lane, admission_lane], 0
     if seed_name == 'before_first':
         lane = Lane(1, CLOCK_HZ / (2 * 0.25e6), 32, 16, 2, 0, 128, 0x98, 6000, markers={1: 13})
         at = 29.3
@@ -325,8 +349,18 @@ def window_start(lane, burst):
     return start, det.nominal_position(marker, start, lane.fdelay)
 
 
+def first_word(ri, rq, pos0, lane, phase):
+    """Word of the oldest sample that a burst at pos0 reads first in phase 'collect' or 'payload'."""
+    track = det.Track(ri, rq, pos0, lane.l0, lane.loop)
+    if phase == 'payload':
+        for _ in range(lane.l0 + HDR_SYMBOLS):
+            track.next()
+    return track.sample_span()[0] // 4
+
+
 def build(seed_name):
-    rng = gen.rng_for('det/' + seed_name)
+    # both read edge cases carry the same samples, so they differ only where their streams stop
+    rng = gen.rng_for('det/' + ('read_edge' if seed_name in READ_EDGES else seed_name))
     lanes, length = case(seed_name, rng)
     for lane in lanes:
         lane.count = lane.count or length
@@ -382,6 +416,16 @@ def build(seed_name):
 
     # per clock sample arrivals, one carrier per clock
     signals = {key: lane_signal(rng, lane, lane.count, uw) for key, lane in enumerate(lanes)}
+
+    # a held stream stops after the last sample of its edge word
+    held = {}
+    for key, lane in enumerate(lanes):
+        if lane.hold:
+            index, phase, words, clocks = lane.hold
+            ri, rq = (np.asarray(part, dtype=np.int64) for part in signals[key])
+            acq = det.acquire(ri, rq, window_start(lane, lane.bursts[index])[1], lane.l0, lane.win, uw[lane.uwsel],
+                              eta)
+            held[key] = (4 * (first_word(ri, rq, acq.pos0, lane, phase) + words) - 1, clocks)
     arrivals = []
     quick = set()                        # (lane, enable) of the switches made in the clock of a sample
     for key, lane in enumerate(lanes):
@@ -390,8 +434,10 @@ def build(seed_name):
         else:
             residue, modulus = lane.phase
             offset = (residue - begin(lane)) % modulus
+        last, pause = held.get(key, (lane.count, 0))
         for n in range(1, lane.count + 1):
-            arrivals.append((int(offset + n * lane.period) + begin(lane), lane.car, n, key))
+            at = int(offset + n * lane.period) + begin(lane) + (pause if n > last else 0)
+            arrivals.append((at, lane.car, n, key))
         if lane.cut:
             sample, wait, *low = lane.cut
             lane.disable_at = int(offset + sample * lane.period) + begin(lane) + 1 + wait
@@ -542,8 +588,13 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
             window = det.Window(lane.car, burst.vno, burst.slot, start, 0xFFFF, 0xFF, burst.sfn)
             track = det.Track(store.ri, store.rq, acq.pos0, lane.l0, lane.loop)
 
-            # a first symbol before the carrier's first sample drops the burst in Collect
-            if store.overwritten_at(track.sample_span()[0], lane.rsize) == det.BEFORE_FIRST:
+            # a first word overwritten when the context starts the burst drops it in Collect, and a first symbol
+            # before the carrier's first sample always does
+            started = max(free_at, taken[-1])
+            lost = store.overwritten_at(track.sample_span()[0], lane.rsize)
+            if lost is not None and lost != det.BEFORE_FIRST and abs(lost - started) < MARGIN:
+                raise ValueError('burst %d of carrier %d is too close to an overrun in Collect' % (burst.slot, lane.car))
+            if lost is not None and lost < started:
                 count(1, burst.vno, det.EVT_OVERRUN)
                 outcomes[id(burst)] = (det.EVT_DETECT, None, acq)
                 continue
@@ -767,6 +818,32 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
                     'burst %d detected and dropped once, at the disable' % burst.slot)
         require(not any(c[1] != last.bursts[0].vno for c in contexts), 'no context for a burst cut in Collect')
         require(outcomes[id(last.bursts[0])][:2] == (det.EVT_DETECT, det.END_DONE), 'burst after the last enable done')
+    elif seed_name in READ_EDGES:
+        lost = seed_name == 'read_overwritten'
+        for key, lane in enumerate(lanes):
+            store = stores[key]
+            index, phase, words, clocks = lane.hold
+            burst = lane.bursts[index]
+            acq = outcomes[id(burst)][2]
+            word = first_word(store.ri, store.rq, acq.pos0, lane, phase)
+            before = store.word_written(4 * (word + words - 1))
+            after = store.word_written(4 * (word + words))
+            require(words == lane.rsize + int(lost) and after - before >= clocks,
+                    'carrier %d holds %d words from the oldest word of its %s read' % (lane.car, words, phase))
+            require(store.overwritten_at(4 * word, lane.rsize) == (before if lost else after),
+                    'oldest word of the %s read overwritten %s the hold' % (phase, 'before' if lost else 'after'))
+            if lost and phase == 'collect':
+                require(outcomes[id(burst)][:2] == (det.EVT_DETECT, None)
+                        and events.get((1, burst.vno, det.EVT_OVERRUN)) == 1
+                        and not any(c[1] == burst.vno for c in contexts), 'burst dropped in Collect as an overrun')
+            elif lost:
+                require(outcomes[id(burst)][:2] == (det.EVT_DETECT, det.END_ABORT), 'payload ends with END ABORT')
+            else:
+                require(outcomes[id(burst)][:2] == (det.EVT_DETECT, det.END_DONE), '%s read kept' % phase)
+        slot_lane = lanes[0]
+        require(outcomes[id(slot_lane.bursts[0])][:2] == (det.EVT_DETECT, det.END_REJECT), 'first burst rejected')
+        require(sum(number for (_, _, code), number in events.items() if code == det.EVT_OVERRUN) == int(lost),
+                'no other overrun')
     elif seed_name == 'before_first':
         lane = lanes[0]
         first, second = lane.bursts
