@@ -378,6 +378,51 @@ module tb_top;
     else $display("tb_top: read %h with its access phase in clock %0d after the reset", addr, landed);
   endtask
 
+  // WRITE AIMED AT A SUPERFRAME STROBE
+  // ADC line n is driven on the edge that ends clock first_clock + n, so a strobe on it is taken at the port
+  // in clock P = first_clock + n + 1. The write's first access clock is aimed at P + j, and both clocks are
+  // checked against the ports once the strobe has passed. Gap clocks would move P, so the op refuses them.
+  longint unsigned strobe_clock = 0;  // clock of the latest strobe taken at the port
+
+  always @(posedge clk) if (rst_n && adc_valid && tmr_sf_strobe) strobe_clock <= clock_count;
+
+  task automatic write_at_strobe(input longint unsigned line, input logic [19:0] addr, input logic [31:0] data,
+                                 input int j, input bit expect_error);
+    logic [31:0] rdata;
+    logic error;
+    longint p, c;
+    if (adc.gap_percent != 0) begin
+      fail($sformatf("write %h aimed at the strobe of ADC line %0h in a run with gap clocks", addr, line));
+      return;
+    end
+    p = longint'(adc.first_clock + line + 1);
+    @(posedge clk);
+    if (longint'(clock_count) + 2 > p + j) begin
+      fail($sformatf("write %h aimed at clock %0d of the strobe of ADC line %0h, reached only in clock %0d", addr,
+                     j, line, clock_count));
+      return;
+    end
+    while (longint'(clock_count) + 2 < p + j) @(posedge clk);
+    apb.lead_clocks = 0;
+    apb.transfer(1'b1, addr, data, 4'hf, rdata, error);
+    apb.lead_clocks = 1;
+    c = longint'(apb_access_clock);
+    wait_clock(p + 2);
+    checks++;
+    if (longint'(strobe_clock) != p)
+      fail($sformatf("no strobe taken in clock %0d (ADC line %0h), the latest in clock %0d", p, line, strobe_clock));
+    checks++;
+    if (c != p + j)
+      fail($sformatf("write %h: first access clock P%s%0d, aimed at P%s%0d", addr, c >= p ? "+" : "-",
+                     c >= p ? c - p : p - c, j >= 0 ? "+" : "-", j >= 0 ? j : -j));
+    checks++;
+    if (error !== expect_error)
+      fail($sformatf("write %h = %h in clock P%s%0d of a strobe: PSLVERR %b, expected %b", addr, data,
+                     j >= 0 ? "+" : "-", j >= 0 ? j : -j, error, expect_error));
+    $display("tb_top: write %h = %h with its first access clock at P%s%0d of the strobe in clock %0d, PSLVERR %b",
+             addr, data, c >= p ? "+" : "-", c >= p ? c - p : p - c, p, error);
+  endtask
+
   // SWEEP OF A WRITE AROUND THE STATUS SET OF A RECORD
   // The record's write responses are held (HOLD) until the op releases them, and the op starts a write of
   // VNO_STATUS or VNO_IRQ_MASK of the same VNO a chosen number of clocks after the release. The clock S
@@ -695,6 +740,14 @@ module tb_top;
               poll_vno = (poll_vno + 1) % NVNO;
             end
           end
+        end
+        "WS": begin
+          // write with its first access clock j clocks from the clock of the strobe on ADC line l
+          int unsigned l, e;
+          int j;
+          parsed = $sscanf(line, "%s %h %h %h %d %h", op, l, a, d, j, e);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %d %h")) continue;
+          write_at_strobe(l, a[19:0], d, j, e[0]);
         end
         "WX": begin
           if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, a, d), "%s %h %h")) continue;

@@ -1,6 +1,6 @@
 import dataclasses
 
-from . import channel, gen, records
+from . import btp, channel, gen, records
 from .scen_irq import (BUS_ERROR, DROP, HALTED, RECORD, SHORT_SYMBOLS, SPACING, STATUS_MASK, W1C, QPSK_SHORT,
                        _allow, _berr, _cover, _cover_event, _expect_outcomes, _fast_carrier, _hold, _impairment,
                        _mask, _poll, _prod, _r, _release, _responses, _status, _sweep, _sweep_event, _w, _wait, _wi)
@@ -196,8 +196,131 @@ def meet_restart_at_error():
                          lost_records={3: lost}, late_ops=ops, check=check)
 
 
+# PLAN WRITES IN THE CLOCK OF A SUPERFRAME STROBE
+
+# The port takes a strobe in clock P, and btp sees it as ddc_sf_pulse in P + 1. A region 2 write with its first
+# access clock A raises cfg_btp_valid in A + 1, so a swap request is seen by the strobe exactly when A <= P.
+SWAP_POINTS = (-2, -1, 0, 1, 2)
+# btp carries out an entry write in a clock from A + 1 to its answer, at most A + 4, and the specification does
+# not fix which. The write lands by the strobe clock for A <= P - 3 and meets an active bank for A >= P + 1.
+# From P - 2 to P the outcome hangs on that clock, so no point is placed there.
+SHADOW_POINTS = (-5, -4, -3, 1, 2)
+SHADOW_LANDS = -3
+STROBE_SYMBOLS = 3400           # 17,000 clocks per superframe
+POINT_START = 200               # VNO 1's slot in a superframe with a point
+PLAIN_START = 1250              # VNO 1's slot in the other superframes, and in the bank a point may leave
+OTHER_START = 2300              # VNO 2's slot, which stays in its first bank
+PLAN_CAP = 4
+
+
+def _strobe_scenario(name, points, aim, lands, swap_aimed):
+    """VNO 1 loads its next plan 400 clocks after every strobe, and each even superframe from 2 on carries one
+    write aimed at its strobe. aim(j, new_bank, old_bank) gives the region 2 writes, the aimed one last, and the
+    reads that follow it, and lands(j) whether the specification puts that write ahead of the strobe. A point
+    superframe uses its new plan (slot at POINT_START, a record) when the write lands, and otherwise the entry
+    at PLAIN_START, where nothing is on air ('no detect'). A swap request that misses its strobe is taken at
+    the next one with the plain request written after it. RING_PROD and the 'no detect' count of VNO 1 are
+    read after each point. VNO 2 has one burst in every superframe from a bank that never swaps."""
+    base = _base()
+    rng = gen.rng_for(name + '/impairments')
+    car = _fast_carrier()
+    v1 = base.Vno(1, ring_base=0x10000000, ring_stride=3, plan_base=0, plan_cap=PLAN_CAP)
+    v2 = base.Vno(2, ring_base=0x10200000, ring_stride=3, plan_base=16, plan_cap=PLAN_CAP)
+    point_of = {2 * (k + 1): j for k, j in enumerate(points)}
+    count = 2 * len(points) + 2
+    plans, sends, expected, writes, ops = [], [], [], [], []
+    bank, kept, misses = 0, 0, 0
+    for n in range(count):
+        start = POINT_START if n in point_of else PLAIN_START
+        plan = [gen.Slot(0, 1, start, SHORT_SYMBOLS, 0x08), gen.Slot(0, 2, OTHER_START, SHORT_SYMBOLS, 0x08)]
+        plans.append(plan)
+        sends.append([base.Transmit(impairment=_impairment(rng)) for _ in plan])
+        if n not in point_of:
+            bank ^= 1
+            kept += 1
+            expected.append((PLAIN_START, 'record'))
+            continue
+
+        # point
+        j = point_of[n]
+        changes, lines = aim(j, bank ^ 1, bank)
+        writes.append((0, n, changes, j, lands(j), lines))
+        if lands(j) or not swap_aimed:
+            bank ^= 1
+        if lands(j):
+            kept += 1
+            expected.append((POINT_START, 'record'))
+        else:
+            misses += 1
+            expected.append((PLAIN_START, 'no_detect'))
+        ops.append((0, (n + 1) * STROBE_SYMBOLS + 40, [
+            _poll(_prod(1), kept, 0xFFFF), _r(base.stat_reg(1, records.EVT_DROP['no_detect']), misses)]))
+    phase = base.Phase(superframe_symbols=STROBE_SYMBOLS, plans=plans, sends=sends, swap_each=True, swap_vnos=[1])
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+
+    def check(sc, outcomes, back):
+        seen = {}
+        for window, outcome in sorted(outcomes, key=lambda item: (item[0].strobe_clock, item[0].slot)):
+            seen.setdefault(window.vno, []).append((window.start, outcome))
+        if seen.get(1) != expected:
+            raise ValueError('%s: VNO 1 windows %s, the script assumes %s' % (name, seen.get(1), expected))
+        if seen.get(2) != [(OTHER_START, 'record')] * count:
+            raise ValueError('%s: VNO 2 windows %s' % (name, seen.get(2)))
+
+    return base.Scenario(name, [car], [v1, v2], {3: QPSK_SHORT}, [1], [phase], noise_sigma=sigma, late_ops=ops,
+                         strobe_writes=writes, check=check)
+
+
+def meet_swap_at_strobe():
+    """Before each point strobe the swap request for VNO 1's next plan is withdrawn, then written again with its
+    first access clock at P + j, for j from -2 to 2. With j <= 0 the strobe takes the request, so PLAN_CTRL
+    reads 0, ACTIVE shows the new bank and the superframe uses the new plan. With j >= 1 the request waits
+    (PLAN_CTRL reads 1, ACTIVE unchanged) and the superframe runs on the old bank again. j = 0 is the row of
+    the specification."""
+    base = _base()
+    ctrl, status = btp.vno_reg(1, btp.OFS_CTRL), btp.vno_reg(1, btp.OFS_STATUS)
+
+    def aim(j, new_bank, old_bank):
+        taken = j <= 0
+        return ([(ctrl, 0), (ctrl, 1)],
+                [_r(base.region(2, ctrl), int(not taken)),
+                 _r(base.region(2, status), new_bank if taken else old_bank, 1)])
+
+    return _strobe_scenario('meet_swap_at_strobe', SWAP_POINTS, aim, lambda j: j <= 0, True)
+
+
+def _shadow_lands(j):
+    if SHADOW_LANDS < j < 1:
+        raise ValueError('meet_shadow_at_strobe: the specification leaves a write at P%+d undecided' % j)
+    return j <= SHADOW_LANDS
+
+
+def meet_shadow_at_strobe():
+    """Before each point strobe the first entry of VNO 1's new bank is set to a decoy (the plain slot with
+    another MCMASK), its low word is staged again with the new slot, and the upper word is written with its
+    first access clock at P + j. For j <= -3 the write is carried out, the entry reads back new and the
+    superframe uses it. For j >= 1 the strobe has already made the bank active, so the write is refused with
+    PSLVERR, the entry keeps the decoy and the superframe uses that."""
+    base = _base()
+    status = btp.vno_reg(1, btp.OFS_STATUS)
+    new = btp.entry_word(0, POINT_START, SHORT_SYMBOLS, 0x08)
+    decoy = btp.entry_word(0, PLAIN_START, SHORT_SYMBOLS, 0x88)
+
+    def aim(j, new_bank, old_bank):
+        entry = new_bank * PLAN_CAP
+        low, high = btp.plan_lo(entry), btp.plan_hi(entry)
+        kept = new if _shadow_lands(j) else decoy
+        return ([(low, decoy & 0xFFFFFFFF), (high, decoy >> 32), (low, new & 0xFFFFFFFF), (high, new >> 32)],
+                [_r(base.region(2, low), kept & 0xFFFFFFFF), _r(base.region(2, high), kept >> 32),
+                 _r(base.region(2, status), new_bank, 1)])
+
+    return _strobe_scenario('meet_shadow_at_strobe', SHADOW_POINTS, aim, _shadow_lands, False)
+
+
 SCENARIOS = {
     'meet_cons_at_prod': meet_cons_at_prod,
     'meet_disable_at_release': meet_disable_at_release,
     'meet_restart_at_error': meet_restart_at_error,
+    'meet_swap_at_strobe': meet_swap_at_strobe,
+    'meet_shadow_at_strobe': meet_shadow_at_strobe,
 }

@@ -156,6 +156,7 @@ class Scenario:
     engine_schedule: bool = False     # predict acquisition overruns from det's engine schedule (engine_overruns)
     engine_log: list = field(default_factory=list)     # (carrier, window, ready, start, end, oldest word lost, overrun,
     #                                                      next word lost)
+    strobe_writes: list = field(default_factory=list)  # (phase, superframe, plan writes, j, before, script lines)
 
 
 def uw_words(table):
@@ -1153,6 +1154,36 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
     return outcomes
 
 
+# PLAN WRITES AT A STROBE
+# The last write of an entry is aimed at clock j from the clock in which the port takes strobe n, the others
+# go STROBE_LEAD clocks ahead. The scenario decides from the specification on which side of the strobe btp
+# takes the aimed write, because the model has no clocks finer than its events.
+STROBE_LEAD = 100
+
+
+def strobe_write_events(sc, number, strobes, priority):
+    return [(strobes[n] - STROBE_LEAD, priority + k, ('aim', n, writes, j, before, lines))
+            for k, (index, n, writes, j, before, lines) in enumerate(sc.strobe_writes) if index == number]
+
+
+def strobe_write(plan_model, script, when, strobes, action, late):
+    _, n, writes, j, before, lines = action
+    plan_model.clock = when
+    for addr, data in writes[:-1]:
+        err, _ = plan_model.access(True, addr, data)
+        script.write(region(2, addr), data, expect_err=bool(err))
+    addr, data = writes[-1]
+    line = 'WS %x %05x %08x %d ' % (strobes[n], region(2, addr), data, j)
+    if before:
+        err, _ = plan_model.access(True, addr, data)
+        script.lines.append(line + '%x' % int(bool(err)))
+    else:
+        # PSLVERR is known once the model has taken the strobe
+        late.setdefault(n, []).append((addr, data, len(script.lines), line))
+        script.lines.append(None)
+    script.lines.extend(lines)
+
+
 # TOP
 
 def plan_clocks(sc, phase, first_valid):
@@ -1197,11 +1228,16 @@ def run(sc, out):
                    for index, after, addr, mask in sc.late_reads if index == number]
         events += [(strobes[0] + int(after * symbol_clocks), 6 + k, ('ops', lines))
                    for k, (index, after, lines) in enumerate(sc.late_ops) if index == number]
+        events += strobe_write_events(sc, number, strobes, 6 + len(sc.late_ops))
         controls = []
+        late = {}
         for when, _, action in sorted(events):
             if action[0] == 'strobe':
                 plan_model.clock = when
                 plan_model.strobe((action[1] + 1) & 3)
+                for addr, data, index, line in late.pop(action[1], []):
+                    err, _ = plan_model.access(True, addr, data)
+                    script.lines[index] = line + '%x' % int(bool(err))
                 continue
             script.wait(when)
             if action[0] == 'stall':
@@ -1221,9 +1257,13 @@ def run(sc, out):
             elif action[0] == 'ops':
                 # testbench operations written as they stand (interrupt checks, polls, holds)
                 script.lines.extend(action[1])
+            elif action[0] == 'aim':
+                strobe_write(plan_model, script, when, strobes, action, late)
             else:
                 plan_model.clock = when
                 load_plan(sc, phase, action[1], script, plan_model, phase.swap_vnos)
+        if late:
+            raise ValueError('writes aimed after strobes %s that the phase does not reach' % sorted(late))
         if number + 1 < len(sc.phases):
             end_valid = strobes[0] + int(sc.reset_after * max(c.clocks_per_symbol for c in sc.carriers))
             script.wait(end_valid)
