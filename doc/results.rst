@@ -330,10 +330,10 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 178 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 51 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 180 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 53 top-level scenarios and 4 model scripts. The CI run above predates ``meet_swap_at_strobe`` and ``meet_shadow_at_strobe``.
 ``meet_btp plan_write_at_scan_read`` has since gained a check that the scan load is granted one clock after the write.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 51 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 53 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -446,8 +446,8 @@ The unit benches and seeds above reach every row but the overrun abort.
      - ``table_rewrite``, random scenarios (kept 2,000 and 9,000 clocks from headers)
      - near
    * - swap request in the clock of a strobe
-     - ``plan_swap_straddle``, ``one_carrier_errors``, ``vno_disable_traffic`` (swap 400 clocks after the strobe)
-     - near
+     - ``meet_swap_at_strobe``, and ``plan_swap_straddle``, ``one_carrier_errors``, ``vno_disable_traffic`` near (swap 400 clocks after the strobe)
+     - yes
    * - overrun abort of a burst whose admission is pending
      - none, cannot happen
      - no
@@ -521,8 +521,8 @@ The unit benches and seeds above reach every row but the overrun abort.
      - ``plan_swap_straddle``
      - near
    * - shadow entry write in the clock of the strobe that makes the bank active
-     - none
-     - no
+     - ``meet_shadow_at_strobe`` (access 3 to 5 clocks before the strobe at the port and 1 to 2 after it, not in the clocks between, whose outcome is not specified)
+     - near
    * - carrier disable as a window of the carrier reaches det
      - ``plan_order``, random scenarios
      - near
@@ -544,6 +544,21 @@ The expected outcome is the same in every one of these clocks, which is why the 
 
 Each passes alone with ``scripts/run_top.sh`` and in the CI run of ``d93f0db``.
 A copy of ``meet_cons_at_prod`` whose swept write went to ``VNO_QUOTA`` failed on the ``RING_CONS`` read after the first point and then on the waiting codeword, which never left, and a first version of ``meet_restart_at_error`` that took BUS_ERROR to set in the clock of the response failed on HALTED at E + 1, so the reads after each point do decide the outcome.
+
+Two more ``meet_*`` scenarios aim a plan write (region 2) at a superframe strobe, whose clock the stimulus fixes.
+The port takes the strobe in clock P, the clock of the ADC line with the strobe column set, and btp sees it as ``ddc_sf_pulse`` in P + 1 (Datapath, section Superframe strobe), which is the strobe clock that the btp rows mean.
+A plan write with its first access clock A raises ``cfg_btp_valid`` in A + 1 (Datapath, section Table regions).
+The testbench operation ``WS`` starts the write so that A = P + j and checks both P and A at the ports once the strobe has passed.
+VNO 1 swaps its plan at every strobe and carries one point in every second superframe, 5 in all, and VNO 2 has a burst in every superframe from a bank that never swaps.
+The new plan of a point holds a slot that only it has (a record), and the entry that a missed point leaves in use holds a slot with nothing on air ('no detect').
+RING_PROD and the 'no detect' count of VNO 1 are read before the next point, and records, statistics and window counts are compared with the model at the end.
+
+* ``meet_swap_at_strobe``: a swap request is seen by the strobe when its first ``cfg_btp_valid`` clock is at or before the strobe clock (Interface, section Swap), that is for A <= P, so j = 0 is the row. The request is withdrawn 100 clocks ahead and written again at j from -2 to 2. ``PLAN_CTRL`` (0 or the pending 1) and ``PLAN_STATUS.ACTIVE`` are read after each point, and a request that misses its strobe is taken at the next one.
+* ``meet_shadow_at_strobe``: the specification places the clock in which btp carries out an entry write only between its first ``cfg_btp_valid`` clock and its answer, at most 3 clocks later. The write therefore lands in the shadow bank for A <= P - 3 and is refused with PSLVERR for A >= P + 1, when the bank is already active, while for A from P - 2 to P the outcome depends on that unspecified clock. We place j at -5, -4, -3, 1 and 2 only. The entry is first set to a decoy, so PSLVERR, the read-back of both words and the superframe's window decide each point. The row itself is met at A = P - 3 only if btp takes all 3 clocks, which is why it stays near.
+
+Both pass alone with ``scripts/run_top.sh`` on this branch, and they are not part of the CI run of ``d93f0db``.
+A copy of the model that expected the swap at j = 0 to miss its strobe failed on the ``PLAN_CTRL`` and ``ACTIVE`` reads of that point, and one that expected the entry write at j = -3 to be refused failed on PSLVERR and on the read-back of the entry. Both then failed on RING_PROD and the 'no detect' count. A ``WS`` line moved by one ADC line failed the check of the strobe clock.
+
 The rows marked near or no above have no same-clock test at the top level.
 
 Test limits
