@@ -69,6 +69,7 @@ Plan entry
 The RAM is 64 bits wide, so an entry is written in two steps.
 A write of ``PLAN_LO(e)`` is held in a staging register and changes no entry.
 A write of ``PLAN_HI(e)`` writes entry e with the high word and the staged low word, whatever entry the low word was written for.
+Both words are checked against the refusal rules below, and the entry is written, in the first ``cfg_btp_valid`` clock of the access, so a write in the clock of a strobe is checked against the banks as they stand before that strobe.
 Software therefore writes the low word and then the high word of each entry.
 A read returns the word as stored in the RAM. Reset does not clear the RAM, so an entry read before its first write since reset returns an undefined value.
 
