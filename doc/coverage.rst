@@ -108,7 +108,7 @@ One of them is checked by a test as well. ``c_loop_depth_max`` of the det checke
 Results
 -------
 
-The current totals are those of the CI run on commit ``5837981`` (Results, section CI run).
+The current totals are those of the CI run on commit ``d93f0db`` (Results, section CI run).
 The per-unit numbers below are older. They come from the ``make test`` and ``make coverage`` run on a clean clone of the revision before the last det and mf timing fixes (129 runs, 26 of them top-level scenarios). Two ``meet_det`` runs failed to build there and wrote no data, and the cover point ``cp_dr16_window_ahead_of_marker`` had no hit.
 The top-level scenario ``window_ahead_of_marker`` was added for it. It programs W = 16 on a 1 Msym/s carrier and starts the first slot of each superframe within W symbols of the boundary, so btp issues the window at the strobe, before the marker leaves mf. A coverage build of that scenario alone counts 3 hits, and the point is no longer listed as a hole. The table below predates it.
 ``dbd_top.v``, the unit tops without procedural code and ``dbd_lre_conj_mult.v`` carry no counter.

@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was worked through it later. DR-17 onward come from a reading of the RTL against the specification, each confirmed by a run where the row says so.
+DR-1 to DR-16 come from a review of the plan against the requirements alone, before design work, and from a second pass through it later. DR-17 onward come from a reading of the RTL against the specification, each confirmed by a run where the row says so.
 Each row below is a failing case that held for the plan, the fix now in the design, and the test or run that covers it.
-A row whose test is not written yet says so and is also in the known-issues list of the README.
+A row whose test is not written yet says so and is also listed in the README, section Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -204,7 +204,7 @@ A row whose test is not written yet says so and is also in the known-issues list
      - A W1C clear, an IRQ mask write, a RING_CONS write, a RESTART or disable, AXI_STOP, a quota or enable write, a plan write and a carrier disable could each meet a hardware event in one clock, and the specification gave no outcome for most of these pairs.
      - minor
      - The interface note lists every such pair with its outcome.
-     - 31 directed unit tests of the benches ``meet_out``, ``meet_sch``, ``meet_btp``, ``meet_det``, ``meet_ldpc`` and ``meet_hdr``, at least one per pair
+     - 38 directed unit tests of the benches ``meet_out``, ``meet_sch``, ``meet_btp``, ``meet_det``, ``meet_ldpc`` and ``meet_hdr``, at least one per pair
    * - DR-39
      - VNO 3 has two records in flight, the first gets SLVERR and halts the ring, RESTART is written, and then the second record also gets SLVERR. The later error cleared the pending restart, so the ring stayed halted with nothing in flight until software wrote RESTART again (run confirmed, ``VNO_STATUS`` = 0x306).
      - serious

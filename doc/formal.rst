@@ -15,7 +15,7 @@ The target fails unless every task ends as its file expects. A counterexample, a
 A reach task (``wait_reach``, ``order_reach``, ``leave_reach``) is a bounded check that is expected to fail: its counterexample is the trace that shows its proof task reaching the case named below, and the task fails if that check holds.
 The times below are from a run on the revision of commit ``3c3ec6e``, which passed its ten tasks in 648 s with two jobs on a machine shared with other builds.
 ``wait_reach`` was added after that run (commit ``b81d87f``), and the out record wrapper has changed since.
-The times of later runs are in Results (section CI run for ``5837981``, and section CI time for runs held to two cores).
+The times of later runs are in Results, sections CI run and CI time.
 The leave task became a k-induction after these runs. Its time below is from a run of that task alone (``sby -f dv/formal/dbd_sch_leave.sby leave``) on the shared machine.
 
 .. list-table::

@@ -2,9 +2,9 @@ Results
 =======
 
 Every figure below names the make target that measured it.
-The CI figures are of commit ``e2c8c7b``, whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
-The requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged on ``e2c8c7b``.
-Between the two, trk fetches its estimate sums at the CORDIC output with every trk seed bit-exact, ldpc takes a min-sum offset per layer with the eight codes that keep offset 1 decoding as before (DR-57), and the random scenarios aim headers to force overruns after admission.
+The CI figures are of commit ``d93f0db`` (section CI run), whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
+The requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged in that CI run.
+Between ``5837981`` and ``e2c8c7b`` (section CI time), trk fetches its estimate sums at the CORDIC output with every trk seed bit-exact, ldpc takes a min-sum offset per layer with the eight codes that keep offset 1 decoding as before (DR-57), and the random scenarios aim headers to force overruns after admission.
 Where this note says "the revision before", it means the revision before the one of commit ``5837981``.
 Synthesis, layout and the gate-level checks have their own note (Sign-off).
 
@@ -14,7 +14,7 @@ CI run
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
 We ran it on a clean clone of commit ``d93f0db``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
 It was green in 2,114 s, or 35 minutes.
-The commits after ``d93f0db`` change documents, layout settings and the README table only.
+The commits after ``d93f0db`` add the top-level scenario ``irq_drop_more_reasons`` and the det seeds ``read_overwritten`` and ``read_one_short`` (181 entries), and otherwise change documents, layout settings and the README table only.
 
 .. list-table::
    :header-rows: 1
@@ -330,9 +330,8 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 179 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 52 top-level scenarios and 4 model scripts.
-``irq_drop_more_reasons`` was added after the CI run and was run alone with ``scripts/run_top.sh``.
-``meet_btp plan_write_at_scan_read`` has since gained a check that the scan load is granted one clock after the write.
+``dv/tests.txt`` has 181 entries: 125 unit lines (85 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 52 top-level scenarios and 4 model scripts.
+``irq_drop_more_reasons`` and the det seeds ``read_overwritten`` and ``read_one_short`` were added after the CI run and were run alone with ``scripts/run_top.sh`` and ``scripts/run_unit.sh``.
 
 The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 52 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
@@ -678,8 +677,8 @@ Formal limits
 -------------
 
 The out release (order, producer index, no release past a bad record) is checked in simulation only, because the first release lies at clock 24 of the reduced out build, beyond what a bounded run reaches in time.
-The codeword exit proof is bounded at 17 clocks, which covers the first record to leave, and the dispatch wait bound is proved at 2 VNOs.
-The reduced sizes come from a copy of the shared include file with four values changed (Formal checks of dbd_sch and dbd_out, sections Reduced sizes and Left out).
+The codeword exit proof holds at 2 VNOs, 6 pages and 8 descriptors, and the dispatch wait bound is proved at 2 VNOs.
+The reduced sizes come from a copy of ``dbd_defs.vh`` with four values changed (Formal checks of dbd_sch and dbd_out, sections Reduced sizes and Left out).
 
 CI targets
 ----------

@@ -75,7 +75,7 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on the shared eight-core machine beside three layout runs); the commits after it change documents and layout settings only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
+The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on the shared eight-core machine beside three layout runs). The commits after it add the top-level scenario `irq_drop_more_reasons` and two det unit seeds, which bring `dv/tests.txt` to 181 entries with 52 top-level scenarios, and otherwise change documents and layout settings only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
@@ -165,31 +165,33 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
-- Timing: fan-out register copies are not reviewed against the block timing, so unneeded copies remain and some may merge (Design review, DR-52).
+- Timing: unneeded fan-out register copies remain and some may merge, because the copies have not been reviewed against the block timing (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
-- Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus.
+- Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus (estimated from the unit runs of `make gl_reset`).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
-- Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells), where SRAM macros would take less area.
+- Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells in the synthesis of `make pnr`), where SRAM macros would take less area.
 - Area: the block-power Es/N0 estimate costs trk about 45,000 cells (`make synth SYNTH_UNITS=trk`), because its squares, 44-bit power sums and products are wide.
 - Area: the 128 statistics counters are flops, and several units replicate control registers for fan-out.
 - Isolation: measured in two scenarios (`make test`), because B cannot fill half the decoder and pass every CRC beside A at the cap.
-- Frequency: at 0.95 of the range 29 of 6,000 estimates wrap at 3 dB, RMS 17.5 dB above the bound (`make test`): a property of the estimator.
+- Frequency: at 0.95 of the range 29 of 6,000 estimates wrap at 3 dB, RMS 17.5 dB above the bound (`make test`), because that is a property of the estimator, not of its widths.
 - Es/N0: the worst spread is 0.58 dB against the 0.59 dB limit (`make test`), because every pilot block takes its own phase.
 - Formal: the out release is checked in simulation only, because its first release lies beyond what a bounded run reaches in time.
 - Formal: the codeword exit proof (k-induction) runs at 2 VNOs, 6 pages and 8 descriptors with constant enables and quotas and no flush, because its wrapper is cut to that size; at full size its invariants are checked in simulation only (`dbd_sch_leave_sva.sv`).
-- Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved.
+- Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved (`make formal`), because with more VNOs the bound grows past 100 clocks, which the induction depth would have to exceed.
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
 - Test gap: a carrier enabled again carries no slot for the rest of the phase, because the model does not know when its new epoch starts.
-- Test gap: `acq_overrun_crowd` predicts its overruns from engine clock bounds of 0.75 to 1.5 times the specified figure, and in `acq_overrun_edge`, which tests a window that has lost exactly its oldest span word and one a word short of that, the windows that must not overrun rest on the engine reading a span within 640 clocks (at least 2.4 times that figure). The overwritten check of a burst's symbol reads is tested at its edge only on the first read of Collect and of the payload, in the det unit bench, because the clocks of later reads, and of every read at the top level, depend on timing that the specification leaves free.
-- Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too.
-- Test gap: the interrupt sweeps take the set clock from the `irq` port, so they rest on the specified one-clock delay, and `irq_drop_reasons` aims no write at the set clock.
-- Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus. 'Overrun', 'plan conflict', 'carrier disabled' and 'flushed' drops are checked under a mask of DROP only, and the last three in one way each (`irq_drop_more_reasons`).
+- Test gap: `acq_overrun_crowd` and `acq_overrun_edge` predict which windows overrun from bounds on det's acquisition engine (0.75 to 1.5 times the specified clocks of a window, a span read within 640 clocks), because the specification gives those clocks only approximately.
+- Test gap: the overwritten check of a burst's symbol reads is tested at its edge only on the first read of Collect and of the payload, in the det unit bench, because the clocks of later reads, and of every read at the top level, depend on timing that the specification leaves free.
+- Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too (`make test`).
+- Test gap: the interrupt sweeps rest on the specified one-clock delay from status to line, because they take the set clock from the `irq` port.
+- Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because only their clock is fixed by the stimulus (`irq_drop_sweep`), so `irq_drop_reasons` and `irq_drop_more_reasons` aim no write at the set clock.
+- Test gap: 'overrun', 'plan conflict', 'carrier disabled' and 'flushed' drops are checked under a mask of DROP only, and the last three in one way each (`irq_drop_more_reasons`).
 - Test gap: `target_isolation_no_loss` checks only B's losses, because its window-share check needs no window by design.
-- Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too, because the threshold holds as designed only from 128 LSB of noise.
+- Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too (`make test`, `full_plan`), because the threshold holds as designed only from 128 LSB of noise.
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
 - Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
 - Lint: dmp, sch, det_taps, det_sym, trk_est, trk_wr and trk_rd_sched share one loop index between always blocks, which `make synth` reports as multiply driven and `syn/flow_waivers.txt` waives, because giving each block its own index would make their layout runs stale (hdr, out, det_ctx and trk_rot now have one index per block).
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
-- Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +0.69 ns of setup (`make synth`).
-- CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs 43 top-level scenarios of about 80 CPU seconds each.
+- Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +1.03 ns of setup (`make synth`).
+- CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs its top-level scenarios (43 at `815d522`, 52 now) at about 80 CPU seconds each.
