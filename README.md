@@ -176,7 +176,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Frequency: at 0.95 of the range 29 of 6,000 estimates wrap at 3 dB, RMS 17.5 dB above the bound (`make test`), because that is a property of the estimator, not of its widths.
 - Es/N0: the worst spread is 0.58 dB against the 0.59 dB limit (`make test`), because every pilot block takes its own phase.
 - Formal: the out release is checked in simulation only, because its first release lies beyond what a bounded run reaches in time.
-- Formal: the codeword exit proof (k-induction) runs at 2 VNOs, 6 pages and 8 descriptors with constant enables and quotas and no flush, because its wrapper is cut to that size; at full size its invariants are checked in simulation only (`dbd_sch_leave_sva.sv`).
+- Formal: the codeword exit proof (k-induction) runs at 2 VNOs, 6 pages and 8 descriptors with constant enables and quotas and no flush (`make formal`), because its wrapper is cut to that size; at full size its invariants are checked in simulation only (`dbd_sch_leave_sva.sv`).
 - Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved (`make formal`), because with more VNOs the bound grows past 100 clocks, which the induction depth would have to exceed.
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
 - Test gap: a carrier enabled again carries no slot for the rest of the phase, because the model does not know when its new epoch starts.
