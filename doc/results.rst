@@ -391,6 +391,12 @@ The bench keeps one burst in the burst slot behind a late header rejection and a
 In the first seed the two bursts must end as an 'overrun' counted by det and with END ABORT before any PAY symbol, and in the second with END DONE.
 Both passed, the held reads fell at least 3,250 clocks inside the holds in a traced copy of the bench, and each of the four cases failed with its stream moved by one word against unchanged expected files.
 
+The seeds ``later_read_overwritten`` and ``later_read_one_short`` hold a later payload read at the same edge.
+The bench keeps back trk's credits so that the payload stops after 664 PAY symbols, lets the stream run on, and stops it for 8,000 clocks once the first word that the payload reads after the credits return is overwritten, or one word before that. The credits return 2,500 clocks into the stop.
+The first seed must end with END ABORT after 665 PAY symbols, the last of them served from the sample window, and the second with END DONE.
+Both passed, the resumed read came 25 clocks after the credits returned (2,524 clocks into the stop) in a traced copy of the bench, and each failed with its stream moved by one word against unchanged expected files.
+A later Collect read is not held, because nothing that the bench drives stops Collect while the stream runs.
+
 Three top-level scenarios reset the block in mid traffic.
 In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the second burst, while the write responses of the first burst's record are held back, and the superframes after it are checked as in any scenario.
 ``reset_first_access`` and ``reset_first_setup`` reset twice in the same way. After the first reset they write ``RING_BASE`` of VNO 1, and after the second they read ``DET_ETA``, which must read 0.

@@ -228,6 +228,9 @@ module tb_det;
   bit [7:0] bst_clear = '0;
   int trk_spent = 0;
   int trk_returned = 0;
+  int trk_sent[8] = '{default: 0};
+  int trk_kept[8] = '{default: 0};
+  int trk_limit[8] = '{default: -1};  // credits returned before trk keeps them, -1 for no limit
 
   task automatic schedule(input int unsigned at, input resp_kind_t kind, input int unsigned car,
                           input int unsigned pass = 0, input int unsigned mc = 0,
@@ -278,7 +281,9 @@ module tb_det;
         end
         if (det_sym_kind != DBD_KIND_PRE) begin
           trk_spent++;
-          schedule(cycle + TRK_DELAY, R_TRK, c);
+          if (trk_limit[c] >= 0 && trk_sent[c] >= trk_limit[c]) trk_kept[c]++;
+          else schedule(cycle + TRK_DELAY, R_TRK, c);
+          trk_sent[c]++;
         end
         if (det_sym_kind == DBD_KIND_HDR && det_sym_last) begin
           if (resp[c].size() == 0) begin
@@ -498,6 +503,19 @@ module tb_det;
           repeat (a) @(posedge clk);
         end
         "L": loop_full = 1;
+        "H": begin
+          need_fields($sscanf(line, "%h %h", a, b), 2, line);
+          trk_limit[a[2:0]] = b;
+        end
+        "U": begin
+          need_fields($sscanf(line, "%h %h", a, b), 2, line);
+          @(negedge clk);
+          if (trk_kept[a[2:0]] != b)
+            fail($sformatf("car %0d: %0d credits kept at the release, expected %0d", a, trk_kept[a[2:0]], b));
+          repeat (trk_kept[a[2:0]]) schedule(cycle + TRK_DELAY, R_TRK, a);
+          trk_kept[a[2:0]]  = 0;
+          trk_limit[a[2:0]] = -1;
+        end
         default: fail({"unknown stimulus line ", line});
       endcase
     end

@@ -11,13 +11,16 @@ from dbd_model import constellation, det, fx, gen  # noqa: E402
 
 MARGIN = 2000
 LRE_EST_DELAY = 100
+TRK_DELAY = 20
 HDR_SYMBOLS = 32
 CLOCK_HZ = 80e6
 MC_QPSK = (1 << 16) | (3 << 2)                  # QPSK, code 3, short
 MC_APSK = (1 << 16) | (90 << 6) | (6 << 2) | 2    # 16APSK, code 6, short
 EMPTY_WINDOWS = 48
 READ_EDGES = ('read_overwritten', 'read_one_short')
+LATER_EDGES = ('later_read_overwritten', 'later_read_one_short')
 HOLD_CLOCKS = 7000
+RESUME_CLOCKS = 16   # clocks a resumed payload symbol may take, a bound the specification does not give
 
 
 @dataclass
@@ -45,6 +48,8 @@ class Lane:
     phase: tuple = None  # (residue, modulus) of every sample's clock, None for a random offset
     hold: tuple = None   # (burst, phase, words, clocks): the stream stops for clocks once its word count is words
                          # past the oldest word that the first read of the burst in phase needs
+    credits: tuple = None  # (sent, delay): trk keeps its credits back once the first burst has sent sent PAY
+                           # symbols, and returns them delay clocks after the hold of the stream starts
 
 
 @dataclass
@@ -284,6 +289,17 @@ def directed(seed_name, rng):
                                       adelay=int(4 * rsize * admission_lane.period) + 2750)]
         admission_lane.count = 300 + 2 * (64 + HDR_SYMBOLS) + 4 * rsize + 600
         return [slot_lane, admission_lane], 0
+    if seed_name in LATER_EDGES:
+        # The payload runs at the stream until trk's credits run out after 664 PAY symbols, the 664th the second of
+        # its word pair. The stream goes on for about rsize words and stops with the first word that the payload
+        # reads after the credits return just overwritten or one word short of that, and the credits return
+        # 2,500 clocks into that hold.
+        rsize = 512
+        words = rsize + 1 if seed_name == 'later_read_overwritten' else rsize
+        lane = Lane(5, 3, 64, 4, 1, 600, rsize, 0xB8, 6000, hold=(0, 'resume', words, 8000), credits=(664, 2500))
+        lane.bursts = [Plan(5, 6, 0, 300.5, -1, MC_QPSK)]
+        lane.count = 300 + 2 * (64 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 4 * rsize + 600
+        return [lane], 0
     if seed_name == 'before_first':
         lane = Lane(1, CLOCK_HZ / (2 * 0.25e6), 32, 16, 2, 0, 128, 0x98, 6000, markers={1: 13})
         at = 29.3
@@ -350,17 +366,53 @@ def window_start(lane, burst):
 
 
 def first_word(ri, rq, pos0, lane, phase):
-    """Word of the oldest sample that a burst at pos0 reads first in phase 'collect' or 'payload'."""
+    """Word of the oldest sample that a burst at pos0 reads first in phase 'collect' or 'payload', or in 'resume' the
+    first word that its payload reads after trk's credits return."""
     track = det.Track(ri, rq, pos0, lane.l0, lane.loop)
+    if phase == 'collect':
+        return track.sample_span()[0] // 4
+    for _ in range(lane.l0 + HDR_SYMBOLS):
+        track.next()
     if phase == 'payload':
-        for _ in range(lane.l0 + HDR_SYMBOLS):
-            track.next()
-    return track.sample_span()[0] // 4
+        return track.sample_span()[0] // 4
+    for _ in range(lane.credits[0] - 1):
+        track.next()
+    return track.sample_span()[1] // 4 + 1
+
+
+def word_pairs(positions):
+    """Oldest and newest word that the symbol at each position reads."""
+    return [(((pos >> 16) - 2) // 4, ((pos >> 16) + 2) // 4) for pos in positions]
+
+
+def resume(lane, bst, store, release):
+    """END code and last read clock of a payload that trk's credits stop after sent PAY symbols.
+
+    The two-word sample window holds the words of the last symbol sent, so the next read is the word after them, and
+    it comes after the release. A lost word ends the burst after the symbols that the window still serves.
+    """
+    sent = lane.credits[0]
+    pairs = word_pairs(bst.track.positions[bst.l0 + HDR_SYMBOLS:])
+    word = pairs[sent - 1][1] + 1
+    served = next(k for k in range(sent, len(pairs)) if pairs[k][1] >= word)
+    lost = store.overwritten_at(4 * word, lane.rsize)
+    if lost is not None and abs(lost - release) < MARGIN:
+        raise ValueError('resumed read of carrier %d is too close to an overrun' % lane.car)
+    if lost is not None and lost < release:
+        del bst.pay[served:]
+        return det.END_ABORT, release
+    finish = release + TRK_DELAY + RESUME_CLOCKS * (len(pairs) - sent)
+    for later in range(word + 1, pairs[-1][1] + 1):
+        lost = store.overwritten_at(4 * later, lane.rsize)
+        if lost is not None and lost < finish + MARGIN:
+            raise ValueError('resumed payload of carrier %d is too close to an overrun' % lane.car)
+    return det.END_DONE, max(finish, store.word_written(4 * pairs[-1][1]) or finish)
 
 
 def build(seed_name):
     # both read edge cases carry the same samples, so they differ only where their streams stop
-    rng = gen.rng_for('det/' + ('read_edge' if seed_name in READ_EDGES else seed_name))
+    rng = gen.rng_for('det/' + ('read_edge' if seed_name in READ_EDGES
+                                else 'later_read' if seed_name in LATER_EDGES else seed_name))
     lanes, length = case(seed_name, rng)
     for lane in lanes:
         lane.count = lane.count or length
@@ -405,6 +457,14 @@ def build(seed_name):
         if lane.enable_at == 0:
             enabled_at[key] = clock
     emit('C 7 0 0 40 04 700 040 88 00')
+
+    # trk's credits of the first burst run out after its sent-th PAY symbol
+    for lane in lanes:
+        if lane.credits:
+            returned = HDR_SYMBOLS + lane.credits[0] - det.TRK_CREDITS
+            if returned < 0 or lane.hold[0] != 0:
+                raise ValueError('credit hold of carrier %d outside the payload of its first burst' % lane.car)
+            emit('H %x %x' % (lane.car, returned), 0)
     sftime = int(rng.integers(0, 1 << 47))
     start_clock = clock
     emit('S 1 %012x' % sftime)
@@ -427,6 +487,7 @@ def build(seed_name):
                               eta)
             held[key] = (4 * (first_word(ri, rq, acq.pos0, lane, phase) + words) - 1, clocks)
     arrivals = []
+    releases = []                        # (clock, lane) of the credit returns
     quick = set()                        # (lane, enable) of the switches made in the clock of a sample
     for key, lane in enumerate(lanes):
         if lane.phase is None:
@@ -438,6 +499,8 @@ def build(seed_name):
         for n in range(1, lane.count + 1):
             at = int(offset + n * lane.period) + begin(lane) + (pause if n > last else 0)
             arrivals.append((at, lane.car, n, key))
+        if lane.credits:
+            releases.append((int(offset + last * lane.period) + begin(lane) + lane.credits[1], key))
         if lane.cut:
             sample, wait, *low = lane.cut
             lane.disable_at = int(offset + sample * lane.period) + begin(lane) + 1 + wait
@@ -468,10 +531,19 @@ def build(seed_name):
     stores = {key: det.Samples(lane.count, lane.jump_at, lane.jump) for key, lane in enumerate(lanes)}
     marks = {key: {count: sfn for sfn, count in lane.markers.items()} for key, lane in enumerate(lanes)}
     window_clock = {}
+    released = {}
     last = 0
     index = 0
     for target, car, n, key in arrivals:
         attached = []
+        while releases and releases[0][0] <= target:
+            at, freed = releases.pop(0)
+            gap = at - last - 1
+            if gap > 0:
+                emit('W %x' % gap, gap)
+            last = at
+            released[freed] = clock
+            emit('U %x %x' % (lanes[freed].car, det.TRK_CREDITS))
         while switches and switches[0][0] <= target:
             at, switched, enable = switches.pop(0)
             if (switched, enable) in quick:
@@ -512,7 +584,7 @@ def build(seed_name):
         emit('M %x %s %s %08x %x %x' % (car, fx.hexw(i, 16), fx.hexw(q, 16), stores[key].real(n) & det.COUNT_MASK,
                                         int(sfn is not None), sfn or 0))
     emit('W %x' % 20000, 20000)
-    return lanes, lines, stores, window_clock, uw, eta, sftimes, (enabled_at, disabled_at, strobe_clocks)
+    return lanes, lines, stores, window_clock, uw, eta, sftimes, (enabled_at, disabled_at, strobe_clocks, released)
 
 
 def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
@@ -524,7 +596,7 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
         events[(port, vno, code)] = events.get((port, vno, code), 0) + 1
 
     count(0, 5, det.EVT_CAR_DISABLED)
-    enabled_at, disabled_at, strobe_clocks = switching
+    enabled_at, disabled_at, strobe_clocks, released = switching
     for key, lane in enumerate(lanes):
         store = stores[key]
         end_previous = None              # E(c) of this epoch, with the clock it is unset
@@ -632,6 +704,8 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                     det.payload(bst, burst.mc)
                     code = det.END_DONE
                     end_clock = max(answer, store.word_written((bst.track.pos >> 16) + 2) or answer)
+                    if lane.credits:
+                        code, end_clock = resume(lane, bst, store, released[key])
             for kind, last, i, q, tag in det.stream(bst, code):
                 symbols.append((lane.car, kind, last, i, q, tag))
             outcomes[id(burst)] = (det.EVT_DETECT, code, acq)
@@ -646,8 +720,8 @@ def require(condition, text):
         raise ValueError('case misses its point: ' + text)
 
 
-def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, switching):
-    enabled_at, disabled_at, _ = switching
+def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, switching, symbols):
+    enabled_at, disabled_at, _, released = switching
     if seed_name == 'full_queue':
         bursts = lanes[0].bursts
         require(len({window_clock[id(b)] for b in bursts}) == 5, 'five windows in five clocks')
@@ -844,6 +918,38 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
         require(outcomes[id(slot_lane.bursts[0])][:2] == (det.EVT_DETECT, det.END_REJECT), 'first burst rejected')
         require(sum(number for (_, _, code), number in events.items() if code == det.EVT_OVERRUN) == int(lost),
                 'no other overrun')
+    elif seed_name in LATER_EDGES:
+        lost = seed_name == 'later_read_overwritten'
+        lane = lanes[0]
+        store = stores[0]
+        index, phase, words, clocks = lane.hold
+        sent, _ = lane.credits
+        burst = lane.bursts[index]
+        acq = outcomes[id(burst)][2]
+        word = first_word(store.ri, store.rq, acq.pos0, lane, phase)
+        before = store.word_written(4 * (word + words - 1))
+        after = store.word_written(4 * (word + words))
+        track = det.Track(store.ri, store.rq, acq.pos0, lane.l0, lane.loop)
+        for _ in range(lane.l0 + HDR_SYMBOLS + det.payload_symbols(burst.mc)):
+            track.next()
+        pairs = word_pairs(track.positions[lane.l0 + HDR_SYMBOLS:])
+        pay = sum(1 for car, kind, *_ in symbols if car == lane.car and kind == det.KIND_PAY)
+        require(pairs[sent] == pairs[sent - 1] and pairs[sent + 1][1] == word,
+                'PAY symbol %d reads no new word and the next one reads word %d' % (sent, word))
+        require(store.word_written(4 * word) + MARGIN < before, 'payload at its credit limit long before the hold')
+        require(words == lane.rsize + int(lost) and after - before >= clocks,
+                'carrier %d holds %d words from the first word read after the credits return' % (lane.car, words))
+        require(store.overwritten_at(4 * word, lane.rsize) == (before if lost else after),
+                'that word overwritten %s the hold' % ('before' if lost else 'after'))
+        require(released[0] - before >= MARGIN and after - released[0] >= MARGIN + TRK_DELAY
+                + RESUME_CLOCKS * (det.payload_symbols(burst.mc) - sent), 'credits return inside the hold')
+        if lost:
+            require(outcomes[id(burst)][:2] == (det.EVT_DETECT, det.END_ABORT) and pay == sent + 1,
+                    'END ABORT after the PAY symbol that the window still serves')
+        else:
+            require(outcomes[id(burst)][:2] == (det.EVT_DETECT, det.END_DONE)
+                    and pay == det.payload_symbols(burst.mc), 'payload done')
+        require(not any(code == det.EVT_OVERRUN for _, _, code in events), 'no overrun counted by det')
     elif seed_name == 'before_first':
         lane = lanes[0]
         first, second = lane.bursts
@@ -864,7 +970,7 @@ def write(seed_name, out):
     lanes, lines, stores, window_clock, uw, eta, sftimes, switching = build(seed_name)
     symbols, contexts, responses, events, outcomes = run_model(lanes, stores, window_clock, uw, eta, sftimes,
                                                                switching)
-    check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, switching)
+    check_point(seed_name, lanes, stores, window_clock, events, outcomes, contexts, switching, symbols)
     with open(os.path.join(out, 'det_stim.txt'), 'w') as handle:
         handle.write('\n'.join(lines) + '\n')
     with open(os.path.join(out, 'det_resp.txt'), 'w') as handle:

@@ -180,7 +180,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved.
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
 - Test gap: a carrier enabled again carries no slot for the rest of the phase, because the model does not know when its new epoch starts.
-- Test gap: `acq_overrun_crowd` predicts its overruns from engine clock bounds of 0.75 to 1.5 times the specified figure, and in `acq_overrun_edge`, which tests a window that has lost exactly its oldest span word and one a word short of that, the windows that must not overrun rest on the engine reading a span within 640 clocks (at least 2.4 times that figure). The overwritten check of a burst's symbol reads is tested at its edge only on the first read of Collect and of the payload, in the det unit bench, because the clocks of later reads, and of every read at the top level, depend on timing that the specification leaves free.
+- Test gap: `acq_overrun_crowd` predicts its overruns from engine clock bounds of 0.75 to 1.5 times the specified figure, and in `acq_overrun_edge`, which tests a window that has lost exactly its oldest span word and one a word short of that, the windows that must not overrun rest on the engine reading a span within 640 clocks (at least 2.4 times that figure). The overwritten check of a burst's symbol reads is not tested at its edge on a later Collect read or at the top level, because nothing that the det bench drives holds Collect behind the stream, and at the top level the read clocks depend on timing that the specification leaves free.
 - Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too.
 - Test gap: the interrupt sweeps take the set clock from the `irq` port, so they rest on the specified one-clock delay, and `irq_drop_reasons` aims no write at the set clock.
 - Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because `irq_drop_sweep` takes their clock from the stimulus. 'Overrun', 'plan conflict', 'carrier disabled' and 'flushed' drops are checked under a mask of DROP only, and the last three in one way each (`irq_drop_more_reasons`).
