@@ -181,7 +181,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
 - Test gap: a carrier enabled again carries no slot for the rest of the phase, because the model does not know when its new epoch starts.
 - Test gap: `acq_overrun_crowd` and `acq_overrun_edge` predict which windows overrun from bounds on det's acquisition engine (0.75 to 1.5 times the specified clocks of a window, a span read within 640 clocks), because the specification gives those clocks only approximately.
-- Test gap: the overwritten check of a burst's symbol reads is tested at its edge only on the first read of Collect and of the payload, in the det unit bench, because the clocks of later reads, and of every read at the top level, depend on timing that the specification leaves free.
+- Test gap: the overwritten check of a burst's symbol reads is not tested at its edge on a later Collect read or at the top level, because nothing that the det bench drives holds Collect behind the stream, and at the top level the read clocks depend on timing that the specification leaves free.
 - Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too (`make test`).
 - Test gap: the interrupt sweeps rest on the specified one-clock delay from status to line, because they take the set clock from the `irq` port.
 - Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because only their clock is fixed by the stimulus (`irq_drop_sweep`), so `irq_drop_reasons` and `irq_drop_more_reasons` aim no write at the set clock.
