@@ -330,7 +330,7 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 183 entries: 125 unit lines (85 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 54 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 185 entries: 127 unit lines (87 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 54 top-level scenarios and 4 model scripts.
 
 The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 54 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
