@@ -346,8 +346,16 @@ Fields are hexadecimal without prefix and separated by one space, signed fields 
      - one window on ``btp_win_*``
    * - ``W n``
      - n idle clocks
+   * - ``K car en``
+     - set ``cfg_car_en[car]`` in the clock of the next ``M`` line, which must follow
+   * - ``L``
+     - the test fails unless the Gardner loop reaches its full depth of symbols in flight at least once
+   * - ``H car n``
+     - trk returns only the first n credits of the carrier and keeps the rest
+   * - ``U car n``
+     - trk returns the kept credits, and the test fails unless exactly n were kept
 
-``C``, ``E``, ``S``, ``M`` and ``B`` take one clock each. ``T`` and ``R`` take until the answer plus one clock.
+``C``, ``E``, ``S``, ``M`` and ``B`` take one clock each. ``K``, ``L`` and ``H`` take none. ``T`` and ``R`` take until the answer plus one clock.
 
 ``det_resp.txt`` holds one line per burst that reaches its header wait, in the order of the carrier's bursts: ``car pass mc grant hdelay adelay``.
 The testbench acts as lre, hdr, sch and trk:
