@@ -526,8 +526,8 @@ The unit benches and seeds above reach every row but the overrun abort.
      - ``plan_swap_straddle``
      - near
    * - shadow entry write in the clock of the strobe that makes the bank active
-     - ``meet_shadow_at_strobe`` (access 3 to 5 clocks before the strobe at the port and 1 to 2 after it, not in the clocks between, whose outcome is not specified)
-     - near
+     - ``meet_shadow_at_strobe`` (access from 5 clocks before the strobe at the port to 2 clocks after it)
+     - yes
    * - carrier disable as a window of the carrier reaches det
      - ``plan_order``, random scenarios
      - near
@@ -554,15 +554,16 @@ Two more ``meet_*`` scenarios aim a plan write (region 2) at a superframe strobe
 The port takes the strobe in clock P, the clock of the ADC line with the strobe column set, and btp sees it as ``ddc_sf_pulse`` in P + 1 (Datapath, section Superframe strobe), which is the strobe clock that the btp rows mean.
 A plan write with its first access clock A raises ``cfg_btp_valid`` in A + 1 (Datapath, section Table regions).
 The testbench operation ``WS`` starts the write so that A = P + j and checks both P and A at the ports once the strobe has passed.
-VNO 1 swaps its plan at every strobe and carries one point in every second superframe, 5 in all, and VNO 2 has a burst in every superframe from a bank that never swaps.
+VNO 1 swaps its plan at every strobe and carries one point in every second superframe, and VNO 2 has a burst in every superframe from a bank that never swaps.
 The new plan of a point holds a slot that only it has (a record), and the entry that a missed point leaves in use holds a slot with nothing on air ('no detect').
 RING_PROD and the 'no detect' count of VNO 1 are read before the next point, and records, statistics and window counts are compared with the model at the end.
 
 * ``meet_swap_at_strobe``: a swap request is seen by the strobe when its first ``cfg_btp_valid`` clock is at or before the strobe clock (Interface, section Swap), that is for A <= P, so j = 0 is the row. The request is withdrawn 100 clocks ahead and written again at j from -2 to 2. ``PLAN_CTRL`` (0 or the pending 1) and ``PLAN_STATUS.ACTIVE`` are read after each point, and a request that misses its strobe is taken at the next one.
-* ``meet_shadow_at_strobe``: the specification places the clock in which btp carries out an entry write only between its first ``cfg_btp_valid`` clock and its answer, at most 3 clocks later. The write therefore lands in the shadow bank for A <= P - 3 and is refused with PSLVERR for A >= P + 1, when the bank is already active, while for A from P - 2 to P the outcome depends on that unspecified clock. We place j at -5, -4, -3, 1 and 2 only. The entry is first set to a decoy, so PSLVERR, the read-back of both words and the superframe's window decide each point. The row itself is met at A = P - 3 only if btp takes all 3 clocks, which is why it stays near.
+* ``meet_shadow_at_strobe``: btp checks and carries out an entry write in its first ``cfg_btp_valid`` clock, against the banks as they stand before a strobe seen in that clock (Interface, section Plan entry). The upper-word write is therefore carried out in the shadow bank for A <= P, and the superframe uses the new entry, while for A >= P + 1 the strobe has made the bank active and the write is refused with PSLVERR. We place j at every clock from -5 to 2, so j = 0 is the row and j = 1 the first refused point. The entry is first set to a decoy, so PSLVERR, the read-back of both words and the superframe's window decide each point.
 
 Both pass alone with ``scripts/run_top.sh`` on this branch, and they are not part of the CI run of ``d93f0db``.
 A copy of the model that expected the swap at j = 0 to miss its strobe failed on the ``PLAN_CTRL`` and ``ACTIVE`` reads of that point, and one that expected the entry write at j = -3 to be refused failed on PSLVERR and on the read-back of the entry. Both then failed on RING_PROD and the 'no detect' count. A ``WS`` line moved by one ADC line failed the check of the strobe clock.
+With the points of ``meet_shadow_at_strobe`` from -5 to 2, a copy of the model that expected the entry write at j = 0 to be refused failed on PSLVERR and on the read-back of both words at that point, then on RING_PROD, and one that expected the write at j = 1 to be carried out failed on PSLVERR, on the read-back, on the 'no detect' count and on the records of VNO 1.
 
 The rows marked near or no above have no same-clock test at the top level.
 

@@ -199,18 +199,22 @@ def meet_restart_at_error():
 # PLAN WRITES IN THE CLOCK OF A SUPERFRAME STROBE
 
 # The port takes a strobe in clock P, and btp sees it as ddc_sf_pulse in P + 1. A region 2 write with its first
-# access clock A raises cfg_btp_valid in A + 1, so a swap request is seen by the strobe exactly when A <= P.
+# access clock A raises cfg_btp_valid in A + 1. btp takes a swap request, and checks and carries out an entry
+# write, in that first cfg_btp_valid clock, against the banks as they stand before a strobe seen in the same
+# clock. Both therefore come ahead of the strobe exactly when A <= P.
+STROBE_SEEN = 1                 # ddc_sf_pulse in P + 1
+VALID_AFTER_ACCESS = 1          # first cfg_btp_valid in A + 1
 SWAP_POINTS = (-2, -1, 0, 1, 2)
-# btp carries out an entry write in a clock from A + 1 to its answer, at most A + 4, and the specification does
-# not fix which. The write lands by the strobe clock for A <= P - 3 and meets an active bank for A >= P + 1.
-# From P - 2 to P the outcome hangs on that clock, so no point is placed there.
-SHADOW_POINTS = (-5, -4, -3, 1, 2)
-SHADOW_LANDS = -3
+SHADOW_POINTS = (-5, -4, -3, -2, -1, 0, 1, 2)
 STROBE_SYMBOLS = 3400           # 17,000 clocks per superframe
 POINT_START = 200               # VNO 1's slot in a superframe with a point
 PLAIN_START = 1250              # VNO 1's slot in the other superframes, and in the bank a point may leave
 OTHER_START = 2300              # VNO 2's slot, which stays in its first bank
 PLAN_CAP = 4
+
+
+def _ahead_of_strobe(j):
+    return j + VALID_AFTER_ACCESS <= STROBE_SEEN
 
 
 def _strobe_scenario(name, points, aim, lands, swap_aimed):
@@ -224,10 +228,13 @@ def _strobe_scenario(name, points, aim, lands, swap_aimed):
     base = _base()
     rng = gen.rng_for(name + '/impairments')
     car = _fast_carrier()
-    v1 = base.Vno(1, ring_base=0x10000000, ring_stride=3, plan_base=0, plan_cap=PLAN_CAP)
-    v2 = base.Vno(2, ring_base=0x10200000, ring_stride=3, plan_base=16, plan_cap=PLAN_CAP)
     point_of = {2 * (k + 1): j for k, j in enumerate(points)}
     count = 2 * len(points) + 2
+
+    # rings that hold every record of the run, since nothing consumes them
+    ring_log2 = max(4, (count - 1).bit_length())
+    v1 = base.Vno(1, ring_base=0x10000000, ring_log2=ring_log2, ring_stride=3, plan_base=0, plan_cap=PLAN_CAP)
+    v2 = base.Vno(2, ring_base=0x10200000, ring_log2=ring_log2, ring_stride=3, plan_base=16, plan_cap=PLAN_CAP)
     plans, sends, expected, writes, ops = [], [], [], [], []
     bank, kept, misses = 0, 0, 0
     for n in range(count):
@@ -281,26 +288,21 @@ def meet_swap_at_strobe():
     ctrl, status = btp.vno_reg(1, btp.OFS_CTRL), btp.vno_reg(1, btp.OFS_STATUS)
 
     def aim(j, new_bank, old_bank):
-        taken = j <= 0
+        taken = _ahead_of_strobe(j)
         return ([(ctrl, 0), (ctrl, 1)],
                 [_r(base.region(2, ctrl), int(not taken)),
                  _r(base.region(2, status), new_bank if taken else old_bank, 1)])
 
-    return _strobe_scenario('meet_swap_at_strobe', SWAP_POINTS, aim, lambda j: j <= 0, True)
-
-
-def _shadow_lands(j):
-    if SHADOW_LANDS < j < 1:
-        raise ValueError('meet_shadow_at_strobe: the specification leaves a write at P%+d undecided' % j)
-    return j <= SHADOW_LANDS
+    return _strobe_scenario('meet_swap_at_strobe', SWAP_POINTS, aim, _ahead_of_strobe, True)
 
 
 def meet_shadow_at_strobe():
     """Before each point strobe the first entry of VNO 1's new bank is set to a decoy (the plain slot with
     another MCMASK), its low word is staged again with the new slot, and the upper word is written with its
-    first access clock at P + j. For j <= -3 the write is carried out, the entry reads back new and the
-    superframe uses it. For j >= 1 the strobe has already made the bank active, so the write is refused with
-    PSLVERR, the entry keeps the decoy and the superframe uses that."""
+    first access clock at P + j, for j from -5 to 2. For j <= 0 the write is carried out, the entry reads back
+    new and the superframe uses it. For j >= 1 the strobe has already made the bank active, so the write is
+    refused with PSLVERR, the entry keeps the decoy and the superframe uses that. j = 0 is the row of the
+    specification."""
     base = _base()
     status = btp.vno_reg(1, btp.OFS_STATUS)
     new = btp.entry_word(0, POINT_START, SHORT_SYMBOLS, 0x08)
@@ -309,12 +311,12 @@ def meet_shadow_at_strobe():
     def aim(j, new_bank, old_bank):
         entry = new_bank * PLAN_CAP
         low, high = btp.plan_lo(entry), btp.plan_hi(entry)
-        kept = new if _shadow_lands(j) else decoy
+        kept = new if _ahead_of_strobe(j) else decoy
         return ([(low, decoy & 0xFFFFFFFF), (high, decoy >> 32), (low, new & 0xFFFFFFFF), (high, new >> 32)],
                 [_r(base.region(2, low), kept & 0xFFFFFFFF), _r(base.region(2, high), kept >> 32),
                  _r(base.region(2, status), new_bank, 1)])
 
-    return _strobe_scenario('meet_shadow_at_strobe', SHADOW_POINTS, aim, _shadow_lands, False)
+    return _strobe_scenario('meet_shadow_at_strobe', SHADOW_POINTS, aim, _ahead_of_strobe, False)
 
 
 SCENARIOS = {
