@@ -651,6 +651,259 @@ module tb_top;
              c >= s_pred ? c - s_pred : s_pred - c, j, status0[b], status1, irq_edges(v, from, to, c)));
   endtask
 
+  // SWEEP OF A STATISTICS READ AROUND THE RELEASE OF A RECORD
+  // As SWEEP, on the calibration of an earlier SWEEP of the run: the record's held responses are released
+  // and a counter of VNO v is read with its first access clock C at S + j, where S is the clock in which
+  // the record sets RECORD, then read again at once and a third time about 50 clocks later. RECORD must be
+  // clear before and enabled in the mask, so irq[v] confirms S. Each read must give the count before the
+  // record or one more, the reads must not go down, and the third must hold the record. Every read is kept
+  // by its clock relative to S for SWEEPRCOVER.
+  bit read_hit[longint];  // first reads by clock relative to S
+  bit read_old[longint];  // reads that gave the count before the record
+  bit read_new[longint];  // reads that gave the count after it
+
+  function automatic string from_ref(input string name, input longint t, input longint ref_clock);
+    return $sformatf("%s%s%0d", name, t >= ref_clock ? "+" : "-", t >= ref_clock ? t - ref_clock : ref_clock - t);
+  endfunction
+
+  task automatic sweep_read(input int unsigned v, input int unsigned n, input logic [19:0] addr,
+                            input logic [31:0] count, input int j);
+    logic [31:0] status0;
+    logic [31:0] mask0;
+    logic [31:0] status1;
+    logic [31:0] value[3];
+    longint clock[3];
+    logic error;
+    int unsigned b0;
+    longint t0, b_last, s_pred, wait_clocks, to;
+    checks++;
+    if (!sweep_calibrated) begin
+      fail($sformatf("read sweep of %h before any SWEEP calibration", addr));
+      return;
+    end
+    while (memory.pending(v) < n || !memory.all_due(v)) @(posedge clk);
+    apb.read(20'h00404 + v * 20'h40, status0);
+    apb.read(20'h00408 + v * 20'h40, mask0);
+    checks++;
+    if (status0[0] !== 1'b0 || mask0[0] !== 1'b1) begin
+      fail($sformatf("read sweep, VNO %0d: status %h, mask %h, RECORD must be clear and enabled", v, status0, mask0));
+      return;
+    end
+    @(posedge clk);
+    b0 = b_count[v];
+    t0 = clock_count + 1;
+    memory.stall_until[v] = memory.clock_count + SWEEP_LEAD;
+    wait_clocks = sweep_r + sweep_l + j - sweep_e;
+    if (wait_clocks < 0) wait_clocks = 0;
+    repeat (wait_clocks) @(posedge clk);
+    // the second read keeps the idle clock that the bus model needs between accesses
+    for (int k = 0; k < 2; k++) begin
+      apb.lead_clocks = k;
+      apb.transfer(1'b0, addr, '0, '0, value[k], error);
+      clock[k] = apb_access_clock;
+      checks++;
+      if (error !== 1'b0) fail($sformatf("read sweep %h: PSLVERR", addr));
+    end
+    apb.lead_clocks = 1;
+    while (b_count[v] < b0 + n) @(posedge clk);
+    b_last = b_clock[v];
+    to = ((clock[1] > b_last) ? clock[1] : b_last) + 40;
+    wait_clock(to + 8);
+    apb.read(20'h00404 + v * 20'h40, status1);
+    apb.read(addr, value[2]);
+    clock[2] = apb_access_clock;
+    memory.stall_until[v] = '1;
+
+    s_pred = b_last + sweep_l;
+    checks++;
+    if (!sweep_fits(v, s_pred, clock[0], 1'b0, 3'b000, status0[2:0], mask0[2:0], t0, to, status1[2:0])) begin
+      fail($sformatf("read sweep, VNO %0d: RECORD not set in the calibrated clock, irq%s, status %h then %h", v,
+                     irq_edges(v, t0, to, clock[0]), status0, status1));
+      return;
+    end
+    for (int k = 0; k < 3; k++) begin
+      checks++;
+      if (value[k] !== count && value[k] !== count + 1) begin
+        fail($sformatf("read %0d of %h in clock %s = %0d, expected %0d or %0d", k, addr,
+                       from_ref("S", clock[k], s_pred), value[k], count, count + 1));
+        return;
+      end
+    end
+    checks++;
+    if (value[1] < value[0] || value[2] < value[1])
+      fail($sformatf("reads of %h in clocks %s, %s and %s went back: %0d, %0d, %0d", addr,
+                     from_ref("S", clock[0], s_pred), from_ref("S", clock[1], s_pred), from_ref("S", clock[2], s_pred),
+                     value[0], value[1], value[2]));
+    checks++;
+    if (value[2] !== count + 1)
+      fail($sformatf("read of %h in clock %s = %0d misses the record", addr, from_ref("S", clock[2], s_pred),
+                     value[2]));
+    read_hit[clock[0]-s_pred] = 1;
+    for (int k = 0; k < 2; k++) begin
+      if (value[k] === count) read_old[clock[k]-s_pred] = 1;
+      else read_new[clock[k]-s_pred] = 1;
+    end
+    $display("tb_top: read sweep VNO %0d: %h in clocks %s and %s (aimed at %0d) = %0d and %0d, before %0d", v, addr,
+             from_ref("S", clock[0], s_pred), from_ref("S", clock[1], s_pred), j, value[0], value[1], count);
+  endtask
+
+  // Every clock from S + lo to S + hi reached by a first read, the count before the record in every read
+  // up to S + old_to, after it from S + new_from, and one clock from which every read holds the record.
+  task automatic sweep_read_cover(input int lo, input int hi, input int old_to, input int new_from);
+    longint last_old = -1000;
+    longint first_new = 1000;
+    for (int k = lo; k <= hi; k++) begin
+      checks++;
+      if (!read_hit.exists(k)) fail($sformatf("no statistics read reached clock %s", from_ref("S", k, 0)));
+    end
+    foreach (read_old[k]) if (k > last_old) last_old = k;
+    foreach (read_new[k]) if (k < first_new) first_new = k;
+    checks++;
+    if (last_old >= first_new)
+      fail($sformatf("a read in clock %s gave the count before the record, one in %s the count after",
+                     from_ref("S", last_old, 0), from_ref("S", first_new, 0)));
+    checks++;
+    if (first_new <= old_to) fail($sformatf("a read in clock %s holds the record", from_ref("S", first_new, 0)));
+    checks++;
+    if (last_old >= new_from) fail($sformatf("a read in clock %s misses the record", from_ref("S", last_old, 0)));
+    $display("tb_top: read sweep: the count before the record up to clock %s, after it from %s",
+             from_ref("S", last_old, 0), from_ref("S", first_new, 0));
+  endtask
+
+  // AXI_STOP AT THE FIRST AWVALID OF A BURST
+  // A write of data to addr (a RING_CONS write that gives a waiting record its ring entry) is placed in
+  // clock W, and CTRL.AXI_STOP is written with its first access clock C at A + j, where A is the clock in
+  // which the record's burst first asserts AWVALID. The first op of a run calibrates A - W and writes no
+  // stop. The VNO's responses are held until its burst has every beat, so STATUS.AXI_IDLE reads 0 then,
+  // and must read 1 within STOP_IDLE_CLOCKS of the response. No other burst may start from W to 300 clocks
+  // after C. A burst that does not start at all is accepted only for C before the calibrated A.
+  localparam int STOP_WAIT = 300;
+  localparam int STOP_IDLE_CLOCKS = 64;
+  bit stop_calibrated = 0;
+  longint stop_d;  // A less W
+  longint stop_e;  // first access clock less the clock in which the transfer starts
+  bit stop_hit[longint];  // stops by C less A, or -1000 for a burst held
+  longint unsigned aw_starts = 0;  // bursts that asserted AWVALID
+  longint unsigned aw_first_clock = 0;  // clock of the latest first AWVALID
+  logic [2:0] aw_first_id;
+  logic [7:0] aw_first_len;
+  logic [31:0] aw_first_addr;
+  longint unsigned w_beats = 0;
+  longint unsigned w_lasts = 0;
+  bit aw_offered = 1'b0;  // AWVALID high and not yet taken
+
+  always @(posedge clk) begin
+    if (m_axi_awvalid && !aw_offered) begin
+      aw_starts <= aw_starts + 1;
+      aw_first_clock <= clock_count;
+      aw_first_id <= m_axi_awid;
+      aw_first_len <= m_axi_awlen;
+      aw_first_addr <= m_axi_awaddr;
+    end
+    aw_offered <= m_axi_awvalid && !m_axi_awready;
+    if (m_axi_wvalid && m_axi_wready) begin
+      w_beats <= w_beats + 1;
+      if (m_axi_wlast) w_lasts <= w_lasts + 1;
+    end
+  end
+
+  task automatic stop_at_aw(input int unsigned v, input logic [19:0] addr, input logic [31:0] data, input int j);
+    logic [31:0] rdata;
+    logic [31:0] status;
+    logic error;
+    longint unsigned starts0, beats0, lasts0;
+    int unsigned b0;
+    longint x, w, c, a, target;
+    memory.stall_until[v] = '1;
+    starts0 = aw_starts;
+    beats0 = w_beats;
+    lasts0 = w_lasts;
+    b0 = b_count[v];
+    @(posedge clk);
+    x = clock_count;
+    apb.lead_clocks = 0;
+    apb.transfer(1'b1, addr, data, 4'hf, rdata, error);
+    w = apb_access_clock;
+    checks++;
+    if (error !== 1'b0) fail($sformatf("write %h: PSLVERR", addr));
+    c = -1;
+    if (!stop_calibrated) begin
+      while (aw_starts == starts0 && clock_count < w + 2000) @(posedge clk);
+      checks++;
+      if (aw_starts == starts0) begin
+        fail($sformatf("stop calibration, VNO %0d: no burst within 2000 clocks of the write", v));
+        apb.lead_clocks = 1;
+        return;
+      end
+      @(posedge clk);
+      stop_d = aw_first_clock - w;
+      stop_e = w - x;
+      stop_calibrated = 1;
+      $display("tb_top: stop calibration, VNO %0d: first AWVALID %0d clocks after the write", v, stop_d);
+    end else begin
+      target = w + stop_d + j - stop_e;
+      checks++;
+      if (target <= longint'(clock_count))
+        fail($sformatf("AXI_STOP aimed at %s, too soon after the write", from_ref("A", j, 0)));
+      do @(posedge clk); while (clock_count < target);
+      apb.transfer(1'b1, 20'h00004, 32'h1, 4'hf, rdata, error);
+      c = apb_access_clock;
+      checks++;
+      if (error !== 1'b0) fail("AXI_STOP write: PSLVERR");
+    end
+    apb.lead_clocks = 1;
+    wait_clock((c > w ? c : w) + STOP_WAIT);
+
+    checks++;
+    if (aw_starts - starts0 > 1) begin
+      fail($sformatf("VNO %0d: %0d bursts from the write to %0d clocks after AXI_STOP", v, aw_starts - starts0,
+                     STOP_WAIT));
+      memory.stall_until[v] = 0;
+      return;
+    end
+    if (aw_starts == starts0) begin
+      checks++;
+      if (c < 0 || c >= w + stop_d)
+        fail($sformatf("VNO %0d: no burst with AXI_STOP in clock W+%0d, the burst was due in W+%0d", v, c - w,
+                       stop_d));
+      apb.read(20'h00008, status);
+      checks++;
+      if (status[0] !== 1'b1) fail($sformatf("STATUS %h with the burst held by AXI_STOP", status));
+      stop_hit[-1000] = 1;
+      $display("tb_top: AXI_STOP in clock W+%0d, aimed at %s: the burst is held", c - w, from_ref("A", j, 0));
+      memory.stall_until[v] = 0;
+      return;
+    end
+
+    a = aw_first_clock;
+    checks++;
+    if (aw_first_id != v[2:0] || w_beats - beats0 != aw_first_len + 1 || w_lasts - lasts0 != 1)
+      fail($sformatf("burst of VNO %0d, %0d beats, %0d WLAST with AXI_STOP in %s, expected VNO %0d, %0d beats",
+                     aw_first_id, w_beats - beats0, w_lasts - lasts0, from_ref("A", c, a), v, aw_first_len + 1));
+    apb.read(20'h00008, status);
+    checks++;
+    if (status[0] !== 1'b0) fail($sformatf("STATUS %h while a response is held", status));
+    memory.stall_until[v] = 0;
+    while (b_count[v] == b0) @(posedge clk);
+    do apb.read(20'h00008, status);
+    while (status[0] !== 1'b1 && apb_access_clock < b_clock[v] + STOP_IDLE_CLOCKS);
+    checks++;
+    if (status[0] !== 1'b1) fail($sformatf("AXI_IDLE still clear %0d clocks after the response", STOP_IDLE_CLOCKS));
+    if (c >= 0) begin
+      stop_hit[c-a] = 1;
+      $display("tb_top: AXI_STOP in clock %s (aimed at %s), burst %h of %0d beats", from_ref("A", c, a),
+               from_ref("A", j, 0), aw_first_addr, aw_first_len + 1);
+    end
+  endtask
+
+  // Every C - A from lo to hi reached by an AXI_STOP whose burst started
+  task automatic stop_cover(input int lo, input int hi);
+    for (int k = lo; k <= hi; k++) begin
+      checks++;
+      if (!stop_hit.exists(k)) fail($sformatf("no AXI_STOP reached clock %s", from_ref("A", k, 0)));
+    end
+  endtask
+
   // CONFIGURATION SCRIPT
   task automatic run_script();
     int fd;
@@ -825,6 +1078,42 @@ module tb_top;
               fail($sformatf("no %s write of bit %0d = %0d with the bit %0d before reached clock S%s%0d", name, b,
                              value, init, k < 0 ? "-" : "+", k < 0 ? -k : k));
           end
+        end
+        "SWEEPR": begin
+          int unsigned v, n;
+          int j;
+          parsed = $sscanf(line, "%s %h %h %h %h %d", op, v, n, a, d, j);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h %d")) continue;
+          sweep_read(v, n, a[19:0], d, j);
+        end
+        "SWEEPRCOVER": begin
+          int lo, hi, old_to, new_from;
+          parsed = $sscanf(line, "%s %d %d %d %d", op, lo, hi, old_to, new_from);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %d %d %d %d")) continue;
+          sweep_read_cover(lo, hi, old_to, new_from);
+        end
+        "STOPAW": begin
+          int unsigned v;
+          int j;
+          parsed = $sscanf(line, "%s %h %h %h %d", op, v, a, d, j);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %d")) continue;
+          stop_at_aw(v, a[19:0], d, j);
+        end
+        "STOPCOVER": begin
+          int lo, hi;
+          parsed = $sscanf(line, "%s %d %d", op, lo, hi);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %d %d")) continue;
+          stop_cover(lo, hi);
+        end
+        "AWQUIET": begin
+          // no burst may assert AWVALID for the next a clocks
+          longint unsigned starts0;
+          if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
+          starts0 = aw_starts;
+          repeat (a) @(posedge clk);
+          checks++;
+          if (aw_starts != starts0)
+            fail($sformatf("%0d bursts in %0d clocks that must be quiet", aw_starts - starts0, a));
         end
         default: fail($sformatf("apb.txt line %0d: unknown operation %s", number, op));
       endcase

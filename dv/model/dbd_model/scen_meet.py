@@ -196,8 +196,142 @@ def meet_restart_at_error():
                          lost_records={3: lost}, late_ops=ops, check=check)
 
 
+# STATISTICS READ IN THE CLOCK ITS COUNTER ADDS A RECORD
+
+# Reads of 'record written' aimed from S - 3 to S + 5 of the clock S in which RECORD sets. The counter adds a
+# record two or three clocks after its release (datapath note, statistics), and RECORD sets at the release or
+# when the counter adds it, so a read up to S must give the count before and a read from S + 4 the count after.
+STATS_POINTS = tuple(range(-3, 6))
+STATS_BEFORE = 0
+STATS_AFTER = 4
+
+
+def _sweep_read(vno, responses, addr, count, j):
+    return 'SWEEPR %x %x %05x %08x %d' % (vno, responses, addr, count, j)
+
+
+def _read_cover(lo, hi, before, after):
+    return 'SWEEPRCOVER %d %d %d %d' % (lo, hi, before, after)
+
+
+def meet_stats_read_at_record():
+    """VNO 2 has one burst per slot and its responses are held. After a calibrating record, each record is
+    released against a read of its 'record written' counter with the first access clock at S + j, for j from
+    -3 to 5, and a second read follows at once. Every read must give the count before the record or one
+    more, the second read must not give less than the first, and a read 40 clocks later must give the count
+    after. Across the sweep the reads must agree on one clock from which the count includes the record, no
+    later than S + 4 and after S. Records and counters are compared with the model at the end."""
+    base = _base()
+    rng = gen.rng_for('meet_stats_read_at_record/impairments')
+    car = _fast_carrier()
+    v2 = base.Vno(2, ring_base=0x10200000, ring_stride=3, plan_base=0, plan_cap=16, irq_mask=RECORD)
+    s2 = _status(2)
+    counter = base.stat_reg(2, records.EVT_RECORD)
+    count = len(STATS_POINTS) + 1
+    ops = [(0, 0, [_allow(0x04), _hold(2)]),
+           (0, FIRST - 100, [_sweep(2, _responses(v2, 0), s2, RECORD, 0)])]
+    for k, j in enumerate(STATS_POINTS, start=1):
+        ops.append((0, FIRST + SPACING * k - 100, [_w(s2, W1C), _sweep_read(2, _responses(v2, k), counter, k, j)]))
+    ops.append((0, FIRST + SPACING * count - 100,
+                [_release(2), _read_cover(STATS_POINTS[0], STATS_POINTS[-1], STATS_BEFORE, STATS_AFTER),
+                 _r(counter, count), _wi(s2, RECORD, 0x04, 0)]))
+    slots = [gen.Slot(0, 2, FIRST + SPACING * k, SHORT_SYMBOLS, 0x08) for k in range(count)]
+    sends = [base.Transmit(impairment=_impairment(rng)) for _ in slots]
+    phase = base.Phase(superframe_symbols=SPACING * count + 400, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('meet_stats_read_at_record', outcomes, {2: ['record'] * count})
+        if back.stats.get((2, records.EVT_RECORD), 0) != count:
+            raise ValueError('meet_stats_read_at_record: the model counts %d records'
+                             % back.stats.get((2, records.EVT_RECORD), 0))
+
+    return base.Scenario('meet_stats_read_at_record', [car], [v2], {3: QPSK_SHORT}, [1], [phase],
+                         noise_sigma=sigma, late_ops=ops, check=check)
+
+
+# AXI_STOP IN THE CLOCK A BURST FIRST ASSERTS AWVALID
+
+REG_CTRL = 0x004
+REG_STATUS = 0x008
+AXI_IDLE = 1
+# Aims relative to the clock A of the first AWVALID, which the testbench sees on the port. A stop before A
+# may find the burst built or not, and either is accepted.
+STOP_POINTS = (-1, 0, 1, 2)
+PAIR = 4000                 # symbols from one pair of slots to the next, so each stop meets a quiet buffer port
+QUIET = 3000                # clocks in which the stop alone holds back a record
+
+
+def _stop_at(vno, addr, data, j):
+    return 'STOPAW %x %05x %08x %d' % (vno, addr, data, j)
+
+
+def meet_axi_stop_at_awvalid():
+    """VNO 1 writes one-burst records (the rate 1/3 code) into a ring of two entries, and each pair of slots
+    brings two codewords that wait for ring room. A RING_CONS write gives the first of them an entry, and
+    CTRL.AXI_STOP is written with its first access clock at A + j of the clock A in which that record's burst
+    first asserts AWVALID, for j from -1 to 2. The first pair after the initial records calibrates the
+    distance from the RING_CONS write to A and writes no stop.
+
+    A burst that started must complete with all its beats, and no other burst may start. AXI_IDLE reads 0
+    while its response is held and 1 after it. A second RING_CONS write then gives the other codeword room,
+    and no burst may start for 3,000 clocks, with AXI_IDLE set, until AXI_STOP is cleared and the record goes
+    out. Every record and counter is compared with the model, which sees neither the stop nor the small
+    ring (it is given 16 entries)."""
+    base = _base()
+    rng = gen.rng_for('meet_axi_stop_at_awvalid/impairments')
+    car = _fast_carrier()
+    v1 = base.Vno(1, ring_base=0x10000000, ring_log2=4, ring_stride=3, plan_base=0, plan_cap=32, irq_mask=0)
+    ring = dataclasses.replace(v1, ring_log2=1)
+    ring_cfg = ring.ring_log2 | (ring.ring_stride << 8)
+    late_writes = [(0, -300, _ctrl(1), 0),
+                   (0, -280, base.vno_reg(1, base.RING_BASE), ring.ring_base),
+                   (0, -280, base.vno_reg(1, base.RING_CFG), ring_cfg),
+                   (0, -260, _ctrl(1), 1)]
+    for seq in range(2 * (len(STOP_POINTS) + 2)):
+        n = _responses(ring, seq, info_bits=512)
+        if n != 1:
+            raise ValueError('meet_axi_stop_at_awvalid: record %d takes %d bursts, the aim needs one' % (seq, n))
+    pairs = len(STOP_POINTS) + 2
+    starts = []
+    for p in range(pairs):
+        starts += [FIRST + PAIR * p, FIRST + PAIR * p + SPACING]
+    count = len(starts)
+
+    ops = [(0, 0, [_allow(0)]),
+           (0, starts[1] + AFTER_END, [_poll(_prod(1), 2, 0xFFFF)]),
+           (0, starts[3] + AFTER_END, [_stop_at(1, _cons(1), 1, 0), _poll(_prod(1), 3, 0xFFFF),
+                                       _w(_cons(1), 2), _poll(_prod(1), 4, 0xFFFF)])]
+    for p, j in enumerate(STOP_POINTS, start=2):
+        first = 2 * p
+        lines = [_stop_at(1, _cons(1), first - 1, j), _w(_cons(1), first), 'AWQUIET %x' % QUIET,
+                 _r(REG_STATUS, AXI_IDLE, AXI_IDLE)]
+        if j >= 0:
+            lines.append(_r(_prod(1), first + 1, 0xFFFF))
+        lines += [_w(REG_CTRL, 0), _poll(_prod(1), first + 2, 0xFFFF)]
+        ops.append((0, starts[2 * p + 1] + AFTER_END, lines))
+    ops.append((0, starts[-1] + AFTER_END + 1000, ['STOPCOVER 0 %d' % STOP_POINTS[-1], _r(REG_CTRL, 0),
+                                                   _r(base.stat_reg(1, records.EVT_RECORD), count)]))
+    slots = [gen.Slot(0, 1, start, SHORT_SYMBOLS, 0x08) for start in starts]
+    sends = [base.Transmit(impairment=_impairment(rng)) for _ in slots]
+    phase = base.Phase(superframe_symbols=starts[-1] + AFTER_END + 1400, plans=[slots], sends=[sends])
+    sigma = channel.sigma_for(20.0, car.amplitude, car.rate)
+
+    def check(sc, outcomes, back):
+        _expect_outcomes('meet_axi_stop_at_awvalid', outcomes, {1: ['record'] * count})
+        ring_lines = back.rings[1]
+        if len(ring_lines) != 2 or ring_lines[1][2] != ring.ring_log2 or ring_lines[1][0] != 0:
+            raise ValueError('meet_axi_stop_at_awvalid: the model does not take every record into the ring of two '
+                             'entries')
+
+    return base.Scenario('meet_axi_stop_at_awvalid', [car], [v1], {3: QPSK_THIRD}, [0], [phase],
+                         noise_sigma=sigma, late_writes=late_writes, late_ops=ops, check=check)
+
+
 SCENARIOS = {
     'meet_cons_at_prod': meet_cons_at_prod,
     'meet_disable_at_release': meet_disable_at_release,
     'meet_restart_at_error': meet_restart_at_error,
+    'meet_stats_read_at_record': meet_stats_read_at_record,
+    'meet_axi_stop_at_awvalid': meet_axi_stop_at_awvalid,
 }
