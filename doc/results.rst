@@ -330,10 +330,10 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 178 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 51 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 180 entries: 123 unit lines (83 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 53 top-level scenarios and 4 model scripts.
 ``meet_btp plan_write_at_scan_read`` has since gained a check that the scan load is granted one clock after the write.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 51 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 53 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -461,8 +461,8 @@ The unit benches and seeds above reach every row but the overrun abort.
      - ``window_overlap``
      - yes (a plan case)
    * - statistics read as its counter adds an event
-     - none
-     - no
+     - ``meet_stats_read_at_record`` ('record written')
+     - yes
    * - several events on one counter in one clock
      - none known to meet in one clock
      - no
@@ -500,8 +500,8 @@ The unit benches and seeds above reach every row but the overrun abort.
      - ``irq_bus_error``
      - near
    * - ``CTRL.AXI_STOP`` as a burst first asserts AWVALID
-     - random scenarios (one AXI stop each)
-     - near
+     - ``meet_axi_stop_at_awvalid``, and random scenarios (one AXI stop each) near
+     - yes
    * - VNO enable change at an admission decision
      - random scenarios (VNO disables and enables)
      - near
@@ -533,7 +533,7 @@ The unit benches and seeds above reach every row but the overrun abort.
      - random scenarios (END ABORT in 2 of 3 disables)
      - near
 
-The three ``meet_*`` scenarios (``dv/model/dbd_model/scen_meet.py``) place the write with the sweep operations of the interrupt scenarios, on held write responses of a 16 Msym/s carrier.
+The scenarios ``meet_cons_at_prod``, ``meet_disable_at_release`` and ``meet_restart_at_error`` (``dv/model/dbd_model/scen_meet.py``) place the write with the sweep operations of the interrupt scenarios, on held write responses of a 16 Msym/s carrier.
 The sweep finds the clock S in which RECORD or BUS_ERROR sets from the ``irq`` port and aims the write's first access clock C at S + j.
 RECORD sets 2 clocks after the last write response B in this revision, and a record is released no earlier than B and no later than S, so a write swept from S - 3 to S + 1 meets the release, and the advance of ``RING_PROD``, in one of its clocks.
 The expected outcome is the same in every one of these clocks, which is why the sweep does not need to know which one it is.
@@ -542,8 +542,32 @@ The expected outcome is the same in every one of these clocks, which is why the 
 * ``meet_disable_at_release``: a ``VNO_CTRL`` write of 0 swept over 5 releases, the VNO enabled again before the next strobe. Each record must be written, counted and leave no page, with no 'flushed' drop.
 * ``meet_restart_at_error``: a RESTART placed from E - 1 to E + 2 of an error response E that halts the ring (one-burst records of the rate 1/3 code). With C at E or before, HALTED must still be set 2,000 clocks later, and with C after E the ring must restart by itself. BUS_ERROR sets one clock after the response in this revision, and the aim relies on that distance, so another distance would fail the run.
 
-Each passes alone with ``scripts/run_top.sh`` and in the CI run of ``d93f0db``.
+Each of the three passes alone with ``scripts/run_top.sh`` and in the CI run of ``d93f0db``.
 A copy of ``meet_cons_at_prod`` whose swept write went to ``VNO_QUOTA`` failed on the ``RING_CONS`` read after the first point and then on the waiting codeword, which never left, and a first version of ``meet_restart_at_error`` that took BUS_ERROR to set in the clock of the response failed on HALTED at E + 1, so the reads after each point do decide the outcome.
+
+``meet_stats_read_at_record`` uses the same calibration on the releases of VNO 2 and aims a read of its 'record written' counter at S + j for j from -3 to 5.
+A second read follows four clocks after the first and a third about 50 clocks later.
+The datapath note (Output) counts 'record written' at the release and adds it to the counter three clocks after, and it sets RECORD when a record is counted, which can mean the release or the add. The counter's clock therefore lies from S to S + 3.
+Every read must give the count before the record or one more, no read may give less than an earlier read of the same record, and the third read must hold the record.
+Across the sweep every read up to S must give the count before, every read from S + 4 the count after, and one clock must divide the two.
+The run gives the count before up to S + 2 and the count after from S + 3, so the counter adds the record in S + 2 in this revision.
+The test does not pin that clock down further than S to S + 3, because "three clocks after the events are seen" fits an add in S + 2 or S + 3, and "RECORD when a record is counted" fits S.
+The decoder clocks and iterations counters are not aimed, because the note gives their clock only from ``sch_dstat_valid`` inside the block. The comparison with the model at the end of the run covers their values.
+
+``meet_axi_stop_at_awvalid`` writes one-burst records of VNO 1 (the rate 1/3 code) into a ring of two entries, so each codeword waits for a ``RING_CONS`` write before it is dispatched.
+The testbench calibrates the distance from that write to the clock A in which the record's burst first asserts AWVALID (192 clocks in this revision, decoding included) and then aims the AXI_STOP write at A + j for j from -1 to 2. Each point landed in its aimed clock, and the run fails if none lands in A.
+With the responses held, the burst must have all 16 beats and its WLAST, no other burst may assert AWVALID from the ``RING_CONS`` write to 300 clocks after the stop, and ``STATUS.AXI_IDLE`` must read 0.
+After the response AXI_IDLE must read 1 within 64 clocks, a bound of the testbench, since the specification gives no latency.
+A second ``RING_CONS`` write then gives the next codeword its entry, and no burst may start for 3,000 clocks, until AXI_STOP is cleared and ``RING_PROD`` counts the held record.
+A stop before A may find the burst built or not, and both pass. At A - 1 the run found it built.
+No other burst is held at the stop, so the clause on bursts whose data the block already holds is not reached here.
+These checks run in the testbench on the AXI port (operations ``STOPAW``, ``AWQUIET`` and ``STOPCOVER``), not in the checking mode of the random scenarios.
+
+Both pass alone with ``scripts/run_top.sh``, and neither was part of the CI run of ``d93f0db``.
+On a scratch copy each of their checks failed on a wrong expectation: a count one below the record's number, the count after required from S + 2, the count before required up to S + 3, reads required up to S + 6, and a testbench that swapped the first two reads and took the third from the first (a count that goes back and a late read that misses the record).
+For the stop, they were a cover to A + 3, AXI_STOP cleared before the quiet clocks, a calibrating write that frees two entries with a window of 600 clocks (two bursts), 17 beats, and AXI_IDLE required set while the response is held and clear after it.
+The case of a burst that the stop holds back was not reached, and its checks have not been shown to fail.
+
 The rows marked near or no above have no same-clock test at the top level.
 
 Test limits

@@ -856,8 +856,8 @@ module tb_top;
 
     checks++;
     if (aw_starts - starts0 > 1) begin
-      fail($sformatf("VNO %0d: %0d bursts from the write to %0d clocks after AXI_STOP", v, aw_starts - starts0,
-                     STOP_WAIT));
+      fail($sformatf("VNO %0d: %0d bursts from the write to %0d clocks after the later write", v,
+                     aw_starts - starts0, STOP_WAIT));
       memory.stall_until[v] = 0;
       return;
     end
@@ -878,8 +878,9 @@ module tb_top;
     a = aw_first_clock;
     checks++;
     if (aw_first_id != v[2:0] || w_beats - beats0 != aw_first_len + 1 || w_lasts - lasts0 != 1)
-      fail($sformatf("burst of VNO %0d, %0d beats, %0d WLAST with AXI_STOP in %s, expected VNO %0d, %0d beats",
-                     aw_first_id, w_beats - beats0, w_lasts - lasts0, from_ref("A", c, a), v, aw_first_len + 1));
+      fail($sformatf("burst of VNO %0d, %0d beats, %0d WLAST %s, expected VNO %0d, %0d beats", aw_first_id,
+                     w_beats - beats0, w_lasts - lasts0,
+                     c < 0 ? "without AXI_STOP" : {"with AXI_STOP in ", from_ref("A", c, a)}, v, aw_first_len + 1));
     apb.read(20'h00008, status);
     checks++;
     if (status[0] !== 1'b0) fail($sformatf("STATUS %h while a response is held", status));

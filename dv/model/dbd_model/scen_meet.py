@@ -217,10 +217,10 @@ def _read_cover(lo, hi, before, after):
 def meet_stats_read_at_record():
     """VNO 2 has one burst per slot and its responses are held. After a calibrating record, each record is
     released against a read of its 'record written' counter with the first access clock at S + j, for j from
-    -3 to 5, and a second read follows at once. Every read must give the count before the record or one
-    more, the second read must not give less than the first, and a read 40 clocks later must give the count
-    after. Across the sweep the reads must agree on one clock from which the count includes the record, no
-    later than S + 4 and after S. Records and counters are compared with the model at the end."""
+    -3 to 5, and a second read follows in the next access. Every read must give the count before the record
+    or one more, the second read must not give less than the first, and a read about 50 clocks later must
+    give the count after. Across the sweep the reads must agree on one clock from which the count includes
+    the record, no later than S + 4 and after S. Records and counters are compared with the model at the end."""
     base = _base()
     rng = gen.rng_for('meet_stats_read_at_record/impairments')
     car = _fast_carrier()
