@@ -101,7 +101,66 @@
 #define DBD_STAT_DEC_ITERS     14
 #define DBD_STAT_OUT_OF_ORDER  15
 
+/* mf calendar: entry e at DBD_REGION_MF_CAL + 4 e */
+#define DBD_CAL_ENTRIES       64u
+#define DBD_CAL_ENTRY(e)      (4u * (unsigned)(e))
+#define DBD_CAL_ENTRY_CAR_MASK     0x7u
+#define DBD_CAL_ENTRY_EN           (1u << 3)
+
+/* Burst time plan: entry e and the plan registers of VNO v in DBD_REGION_BTP_PLAN */
+#define DBD_PLAN_ENTRIES      2048u
+#define DBD_PLAN_LO(e)        (8u * (unsigned)(e))
+#define DBD_PLAN_HI(e)        (8u * (unsigned)(e) + 4u)
+#define DBD_PLAN_VNO(v)       (0x4000u + 0x20u * (unsigned)(v))
+#define DBD_PLAN_BASE(v)      (DBD_PLAN_VNO(v) + 0x00u)
+#define DBD_PLAN_BASE_MASK    0x7FFu
+#define DBD_PLAN_CAP(v)       (DBD_PLAN_VNO(v) + 0x04u)
+#define DBD_PLAN_CAP_MASK     0x7FFu
+#define DBD_PLAN_CAP_MAX      1024u
+#define DBD_PLAN_CTRL(v)      (DBD_PLAN_VNO(v) + 0x08u)
+#define DBD_PLAN_CTRL_SWAP    (1u << 0)
+#define DBD_PLAN_STATUS(v)    (DBD_PLAN_VNO(v) + 0x0Cu)
+#define DBD_PLAN_STATUS_ACTIVE     (1u << 0)
+#define DBD_PLAN_STATUS_SCAN_BANK  (1u << 1)
+#define DBD_PLAN_STATUS_SCANNING   (1u << 2)
+#define DBD_PLAN_COUNT0(v)    (DBD_PLAN_VNO(v) + 0x10u)
+#define DBD_PLAN_COUNT1(v)    (DBD_PLAN_VNO(v) + 0x14u)
+#define DBD_PLAN_COUNT_MASK   0x7FFu
+
+/* Plan entry, 64 bits. Write PLAN_LO(e) and then PLAN_HI(e), because the PLAN_HI write stores the
+   entry with whatever low word was written last. */
+#define DBD_PLAN_ENTRY_START_MASK    0xFFFFFFull
+#define DBD_PLAN_ENTRY_LEN_SHIFT     24
+#define DBD_PLAN_ENTRY_LEN_MASK      (0xFFFFull << 24)
+#define DBD_PLAN_ENTRY_MCMASK_SHIFT  40
+#define DBD_PLAN_ENTRY_MCMASK_MASK   (0xFFull << 40)
+#define DBD_PLAN_ENTRY_CAR_SHIFT     48
+#define DBD_PLAN_ENTRY_CAR_MASK      (0x7ull << 48)
+
+/* UW table: word w of entry u in DBD_REGION_DET_UW, 2 bits per QPSK symbol */
+#define DBD_UW_ENTRIES        4u
+#define DBD_UW_WORDS          6u
+#define DBD_UW(u, w)          (0x20u * (unsigned)(u) + 4u * (unsigned)(w))
+#define DBD_UW_SYMBOL(u, k)   DBD_UW(u, (unsigned)(k) / 16u)
+#define DBD_UW_SYMBOL_SHIFT(k)     (2u * ((unsigned)(k) % 16u))
+#define DBD_UW_SYMBOL_MASK         0x3u
+
+/* MODCOD table: entry e at DBD_REGION_HDR_MODCOD + 4 e */
+#define DBD_MODCOD_ENTRIES    8u
+#define DBD_MODCOD(e)         (4u * (unsigned)(e))
+#define DBD_MODCOD_MOD_MASK        0x3u
+#define DBD_MODCOD_MOD_QPSK        0u
+#define DBD_MODCOD_MOD_8PSK        1u
+#define DBD_MODCOD_MOD_16APSK      2u
+#define DBD_MODCOD_CODE_SHIFT      2
+#define DBD_MODCOD_CODE_MASK       (0xFu << 2)
+#define DBD_MODCOD_RING_SHIFT      6
+#define DBD_MODCOD_RING_MASK       (0xFFu << 6)
+#define DBD_MODCOD_LONG            (1u << 14)
+#define DBD_MODCOD_VALID           (1u << 16)
+
 /* LDPC region: matrix RAM entry a at DBD_REGION_LDPC + 4 a */
+#define DBD_LDPC_MTX_DEPTH          4096u
 #define DBD_LDPC_MTX(a)             (4u * (unsigned)(a))
 #define DBD_LDPC_MTX_SHIFT_MASK     0x3Fu
 #define DBD_LDPC_MTX_OFFSET_SHIFT   6     /* min-sum offset of the layer minus 1, read from its last entry */
@@ -109,6 +168,23 @@
 #define DBD_LDPC_MTX_COL_SHIFT      8
 #define DBD_LDPC_MTX_COL_MASK       (0x7Fu << 8)
 #define DBD_LDPC_MTX_EOL            (1u << 15)
+
+/* Code directory: entry e in DBD_REGION_LDPC. Write DIR_SHAPE last, because hdr admits bursts on
+   the entry as soon as LAYERS is not zero. */
+#define DBD_DIR_ENTRIES       16u
+#define DBD_DIR(e)            (0x4000u + 0x10u * (unsigned)(e))
+#define DBD_DIR_BASE(e)       (DBD_DIR(e) + 0x0u)
+#define DBD_DIR_BASE_MASK     0xFFFu
+#define DBD_DIR_SHAPE(e)      (DBD_DIR(e) + 0x4u)
+#define DBD_DIR_SHAPE_LAYERS_MASK  0x7Fu
+#define DBD_DIR_SHAPE_COLS_SHIFT   8
+#define DBD_DIR_SHAPE_COLS_MASK    (0x7Fu << 8)
+#define DBD_DIR_SHAPE_KCOLS_SHIFT  16
+#define DBD_DIR_SHAPE_KCOLS_MASK   (0x7Fu << 16)
+#define DBD_DIR_EDGES(e)      (DBD_DIR(e) + 0x8u)
+#define DBD_DIR_EDGES_MASK    0x1FFFu
+#define DBD_DIR_USE(e)        (DBD_DIR(e) + 0xCu)
+#define DBD_DIR_USE_MASK      0xFFu
 
 /* Region 0 registers read 0 after reset, except ID, STATUS and VNO_STATUS. AXI_IDLE and
    DRAINED report idle state, so they read 1. */
