@@ -12,6 +12,7 @@ all: lint elab test
 # Verilator -Wall and slang -Weverything on the top level and on every unit file list that layout takes.
 # Any warning fails. Waivers are kept in rtl/dbd_lint.vlt, rtl/dbd_lint_slang.f and rtl/dbd_lint_slang_macros.f, each with its reason,
 # so a waiver comment or diagnostic pragma in the RTL fails too.
+# sw/dbd_regs.h is compiled with cc and its values compared with the register map of the model.
 LINT_UNITS := ddc mf btp det lre hdr trk dmp sch ldpc out
 # The top as laid out, with the RAM wrappers on the PDK's SRAM macros and their simulation models.
 SRAM_MODELS := $(sort $(wildcard dv/models/*.sv))
@@ -36,7 +37,8 @@ lint:
 	slang $(INC) -DDBD_SRAM_MACROS $(SRAM_MODELS) -f $(TOP_F) --top dbd_top -Weverything -Werror --error-limit 0 \
 	  -f rtl/dbd_lint_slang.f -f rtl/dbd_lint_slang_macros.f -q \
 	  >build/lint/macros.slang.log 2>&1 || { cat build/lint/macros.slang.log; echo "FAIL lint: slang macro build"; status=1; }; \
-	[ $$status = 0 ] && echo "PASS lint: top, $(words $(LINT_UNITS)) units and the top with SRAM macros"; \
+	scripts/check_regs.py >build/lint/regs.log 2>&1 || { cat build/lint/regs.log; echo "FAIL lint: register header"; status=1; }; \
+	[ $$status = 0 ] && echo "PASS lint: top, $(words $(LINT_UNITS)) units, the top with SRAM macros and the register header"; \
 	exit $$status
 
 # ELABORATION

@@ -60,7 +60,7 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Weverything` on the top, every unit and the top with SRAM macros |
+| `make lint` | Verilator `-Wall` and slang `-Weverything` on the top, every unit and the top with SRAM macros, and `sw/dbd_regs.h` compiled with `cc` and compared with the register map of the model |
 | `make elab` | Yosys checks the whole design for latches, loops, undriven and multiply driven nets, and fails on a warning that `syn/elab_waivers.txt` does not waive |
 | `make test` | every line of `dv/tests.txt`, checked against the model, with assertions and coverage counters |
 | `make coverage` | line, branch and cover-point report of the last `make test` |
