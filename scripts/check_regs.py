@@ -175,15 +175,9 @@ def directory_writes(indices):
 
 
 def default_directory(table, index):
+    """DIR_BASE, DIR_SHAPE and DIR_EDGES words as the back end builds them, without a whole back end."""
     holder = type('Holder', (), {'codes': table})()
-    return model_class_with('default_directory').default_directory(holder, index)
-
-
-def model_class_with(method):
-    for value in vars(top).values():
-        if isinstance(value, type) and method in vars(value):
-            return value
-    raise ValueError('the model has no %s' % method)
+    return top.BackEnd.default_directory(holder, index)
 
 
 def shape_fields():
@@ -197,11 +191,8 @@ def shape_fields():
     return {name: contiguous(top.DIR_FIELD_MASKS[1], lsb) for name, lsb in lsbs.items()}
 
 
-def field(name, mask, shift=True):
-    values = {name + '_MASK': mask}
-    if shift:
-        values[name + '_SHIFT'] = low_bit(mask)
-    return values
+def field(name, mask):
+    return {name + '_MASK': mask, name + '_SHIFT': low_bit(mask)}
 
 
 # THE MODEL'S REGISTER MAP
