@@ -330,9 +330,9 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 185 entries: 127 unit lines (87 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 54 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 186 entries: 127 unit lines (87 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 55 top-level scenarios and 4 model scripts.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 54 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 55 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -401,6 +401,44 @@ In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the sec
 Clock 1 is the first clock with ``rst_n`` high.
 In ``reset_first_access`` the access phase starts in clock 3, the first clock in which ``pready`` can rise, and in ``reset_first_setup`` the setup phase is in clock 3 and the access phase starts in clock 4.
 The testbench checks that ``pready`` is low in clocks 1 and 2 after every reset, that the access phase starts in the aimed clock, and that ``pready`` rises in the second clock of the access phase without PSLVERR.
+
+``carrier_reenable_traffic`` (``dv/model/dbd_model/scen_control.py``) disables carrier 0 twice in traffic and enables it again each time with a write aimed at a strobe, while carrier 1 carries two bursts in every superframe.
+Both carriers run at 1 Msym/s, with slots at symbols 16 and 1,000 of a 2,000-symbol superframe.
+An enable takes effect at the end of its first access clock A, so the model starts the new epoch with the ADC line of clock A + 1 as ddc sample 0, and the mf and det epochs follow from the samples (Datapath, sections Sample acceptance and carrier epochs, and Disable and enable).
+The testbench operation ``WS`` places A at P + j of the strobe in clock P and checks both at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Superframe
+     - Carrier 0
+     - Slot at 16
+     - Slot at 1,000
+   * - 0
+     - enabled
+     - record
+     - record
+   * - 1
+     - disabled about 83,520 clocks after the strobe, while the second window waits for its span
+     - record
+     - 'carrier disabled', window counted
+   * - 2
+     - enabled at P + 3, so the strobe marks nothing and the marker entry stays missed
+     - 'carrier disabled', window counted
+     - 'carrier disabled', window counted
+   * - 3
+     - disabled about 79,200 clocks after the strobe, after the first burst and before the second window
+     - record
+     - 'carrier disabled', refused without a window
+   * - 4
+     - enabled at P - 3, so the strobe marks sample 2 of the new epoch
+     - record
+     - record
+
+The 'carrier disabled' and window counters of VNO 1 are read before every strobe, and records, statistics and window counts are compared with the model at the end.
+The run passed with 801 checks (``scripts/run_top.sh carrier_reenable_traffic``, 98 s of simulation).
+A copy of the model that started each new epoch one ADC line later failed on the Es/N0, timing and frequency words of the three records of superframes 3 and 4, whose decoded bits were unchanged.
+A copy that took the two windows of superframe 2 as refused by det, rather than opened and dropped at the head of the queue, failed on the three window counter reads from the end of superframe 2 on and on the final statistics.
 
 The same-clock cases of the interface note (Interface, section Requests that meet) are tested by the ``meet_*`` unit benches.
 Each test aims a request at the clock of a hardware event of one unit, or sweeps it over the clocks around the event.
@@ -538,8 +576,8 @@ The unit benches and seeds above reach every row but the overrun abort.
      - ``plan_order``, random scenarios
      - near
    * - carrier enable as a window of the carrier reaches det
-     - none, a carrier enabled again carries no slot for the rest of the phase
-     - no
+     - ``carrier_reenable_traffic`` (enables about 2,100 clocks ahead of a window of the carrier)
+     - near
    * - carrier disable at the pick of a buffer refill
      - random scenarios (END ABORT in 2 of 3 disables)
      - near
@@ -587,12 +625,17 @@ The random scenarios check timing-dependent outcomes with some margins:
 * Quota refusals are judged against page polls every 256 clocks per VNO.
 * The decoder wait is measured only while a VNO is surely eligible.
 * MODCOD rewrites are kept 9,000 clocks from headers of their entry.
-* A carrier enabled again carries no slot for the rest of the phase, because its new epoch starts in a clock that the APB timing of the testbench decides, which the model does not know.
+* A carrier enabled again carries no slot for the rest of the phase, because the random scenarios enable it by a plain write, whose clock the APB timing of the testbench decides, so the model does not know when the new epoch starts. ``carrier_reenable_traffic`` aims its enables at a strobe instead.
 * The fast carriers built after the small-region carrier each place one header 100 to 220 clocks ahead of one of its slots, three carriers in ``random_north_sea`` and ``random_gale`` and two in ``random_monsoon`` and ``random_squall``. The model then gives that slot's overrun after admission as sure whenever the aimed bursts are on air (16, 17, 16 and 15 bursts of the last phase), and the runs show 19, 16, 16 and 15 overruns after admission against the minimum of 3.
 * In ``random_monsoon`` and ``random_squall`` the small-region carrier (16 Msym/s) is built first, so its long-code slot is placed last and the two aiming carriers reach a short slot ahead of it. Carrier 1 uses L0 = 96, because with L0 = 64 the estimates queued ahead of the aimed header end about 130 clocks too early for its region, which is 54 words above the floor. With L0 = 64 a region 30 words above the floor also makes the aimed overrun sure, but in a run it made 80 bursts overrun after admission and left 53 records, so the region stays at 54 words.
 * After an error response, a record of the VNO whose only burst is addressed after the response is taken as started before the halt, because the port log does not show when a record starts.
 * An error response may reach a burst whose record is still to come for about 40,000 clocks after that burst's end of demapping, so the check also allows 'bus error' for such a burst. The reach was measured from the header before ``random_doldrums``, whose long codes on a 1 Msym/s carrier end demapping well after their header, and that added the outcome to one burst each of ``random_gale`` and ``random_squall``.
 * Every random scenario disables its three slow carriers once each, so exactly 3 bursts end by a carrier disable and exactly 1 of them before its PRE run, which is the minimum of its check. These counts are fixed by construction, not by timing.
+
+The model gives a window of a disabled or re-enabled carrier an outcome only when it reaches det 400 clocks or more from the disable and from the enable, because btp fixes the issue of a window only to within 16 clocks of its due time and a plain disable write falls where the APB timing puts it.
+A window that waits for its span at a disable must arrive 400 clocks before it and have its span complete 400 clocks after it.
+An enable with its first access clock at the strobe (j = 0) is not placed in ``carrier_reenable_traffic``, and the model refuses a window of that superframe.
+EN then rises in the clock of det's strobe pulse, so by our reading of the det note the marker entry turns invalid rather than missed while the ddc has marked no sample, and the windows of that superframe wait at the head of the queue for the next strobe of the same number, four superframes later.
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.
 DROP is swept on 'no detect' drops only, whose clock ``irq_drop_sweep`` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase).

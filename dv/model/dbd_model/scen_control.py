@@ -1,4 +1,4 @@
-from . import channel, gen
+from . import channel, gen, records
 
 
 def _base():
@@ -158,7 +158,86 @@ def code_not_loaded():
                          late_writes=writes, late_reads=reads)
 
 
+# CARRIER DISABLED AND ENABLED AGAIN IN TRAFFIC
+
+REENABLE_SUPERFRAME = 2000      # symbols, 160,000 clocks
+REENABLE_STARTS = (16, 1000)    # carrier 0 slots of VNO 1, each superframe
+# Each enable has its first access clock at P + j of a strobe. After the strobe (j = 3) the strobe marks nothing
+# on the carrier and its superframe's windows find their marker missed, and before it (j = -3) the strobe marks
+# sample 2 of the new epoch. j = 0 is left out, because the enable then rises in the clock of det's strobe pulse
+# and the marker entry waits for the next strobe of that number.
+REENABLE_POINTS = ((2, 3), (4, -3))
+
+
+def _reenable_expected():
+    """VNO 1 outcomes by superframe, slot 16 then slot 1000. 'refused' is a 'carrier disabled' drop of a window
+    that det does not open."""
+    return [('record', 'record'),
+            ('record', 'carrier_disabled'),            # queued while its span is written, dropped at the disable
+            ('carrier_disabled', 'carrier_disabled'),  # marker missed, the enable came after the strobe
+            ('record', 'refused'),                     # reaches det while the carrier is disabled
+            ('record', 'record')]                      # strobe taken after the enable
+
+
+def carrier_reenable_traffic():
+    """Carrier 0 (VNO 1) is disabled twice and enabled again by writes aimed at a strobe, while carrier 1
+    (VNO 2) carries two bursts in every superframe. The first disable falls while the window of the second
+    slot of superframe 1 waits for its span, so that window is dropped as 'carrier disabled'. The enable three
+    clocks after strobe 2 leaves both windows of superframe 2 without a marker, and they are dropped at the
+    head of the queue. Superframe 3 decodes its first burst on the new epoch, and the second disable comes
+    before the window of its second slot, which det refuses. The enable three clocks before strobe 4 lets
+    that strobe mark the new epoch, so both bursts of superframe 4 are records."""
+    base = _base()
+    rng = gen.rng_for('carrier_reenable_traffic/impairments')
+    first = base._qpsk_carrier()
+    second = _second_carrier(first)
+    vnos = [base.Vno(1, ring_base=0x10000000, ring_stride=3, plan_base=0, plan_cap=4),
+            base.Vno(2, ring_base=0x10100000, ring_stride=3, plan_base=8, plan_cap=4)]
+    modcods = {3: (1 << 16) | (1 << 2) | 0}
+    plan = [gen.Slot(0, 1, start, 940, 0x08) for start in REENABLE_STARTS]
+    plan += [gen.Slot(1, 2, start + 12, 940, 0x08) for start in REENABLE_STARTS]
+    expected = _reenable_expected()
+    sends = [[base.Transmit(impairment=base._impairment(rng)) for _ in plan] for _ in expected]
+    phase = base.Phase(superframe_symbols=REENABLE_SUPERFRAME, plans=[plan] * len(expected), sends=sends)
+    sigma = channel.sigma_for(20.0, first.amplitude, first.rate)
+
+    # Disables in symbols from the first strobe: in superframe 1 halfway through the 5,400 clocks in which the
+    # second window waits for its span, in superframe 3 between the end of the first burst and the second window.
+    off = base.car_ctrl(first, 0)
+    disables = [(0, REENABLE_SUPERFRAME + 1044, base.car_reg(0, base.CAR_CTRL), off),
+                (0, 3 * REENABLE_SUPERFRAME + 990, base.car_reg(0, base.CAR_CTRL), off)]
+    enables = [(0, n, 0, j) for n, j in REENABLE_POINTS]
+
+    # the carrier disabled drops and windows of VNO 1 so far, read before the next superframe's windows
+    drops, windows = 0, 0
+    reads = []
+    for number, pair in enumerate(expected):
+        drops += sum(outcome in ('carrier_disabled', 'refused') for outcome in pair)
+        windows += sum(outcome != 'refused' for outcome in pair)
+        reads.append((0, (number + 1) * REENABLE_SUPERFRAME - 20, [
+            'R %05x %08x ffffffff' % (base.stat_reg(1, records.EVT_DROP['carrier_disabled']), drops),
+            'R %05x %08x ffffffff' % (base.stat_reg(1, records.EVT_WINDOW), windows)]))
+
+    def check(sc, outcomes, back):
+        seen = {}
+        for window, outcome in sorted(outcomes, key=lambda item: (item[0].strobe_clock, item[0].start)):
+            seen.setdefault(window.vno, []).append(outcome)
+        wanted = ['carrier_disabled' if outcome == 'refused' else outcome for pair in expected for outcome in pair]
+        if seen.get(1) != wanted:
+            raise ValueError('carrier_reenable_traffic: VNO 1 outcomes %s, the scenario assumes %s' % (
+                seen.get(1), wanted))
+        if seen.get(2) != ['record'] * 2 * len(expected):
+            raise ValueError('carrier_reenable_traffic: VNO 2 outcomes %s' % seen.get(2))
+        if back.stats.get((1, records.EVT_WINDOW), 0) != windows:
+            raise ValueError('carrier_reenable_traffic: VNO 1 opens %d windows, the reads assume %d' % (
+                back.stats.get((1, records.EVT_WINDOW), 0), windows))
+
+    return base.Scenario('carrier_reenable_traffic', [first, second], vnos, modcods, [1], [phase],
+                         noise_sigma=sigma, late_writes=disables, strobe_enables=enables, late_ops=reads, check=check)
+
+
 SCENARIOS = {
+    'carrier_reenable_traffic': carrier_reenable_traffic,
     'vno_disable_traffic': vno_disable_traffic,
     'capped_decode': capped_decode,
     'table_rewrite': table_rewrite,

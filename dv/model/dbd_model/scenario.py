@@ -157,6 +157,7 @@ class Scenario:
     engine_log: list = field(default_factory=list)     # (carrier, window, ready, start, end, oldest word lost, overrun,
     #                                                      next word lost)
     strobe_writes: list = field(default_factory=list)  # (phase, superframe, plan writes, j, before, script lines)
+    strobe_enables: list = field(default_factory=list)  # (phase, superframe, carrier, j) of CAR_CTRL enables at P + j
 
 
 def uw_words(table):
@@ -411,32 +412,38 @@ def synthesize(sc, phase, timeline, rng, code_table, uw_table, first_clock, stro
 
 # RECEIVER CHAIN
 
+def carrier_epoch(car, adc_i, adc_q, first, last, strobe_clocks, stages):
+    """ddc and mf of one carrier epoch whose first accepted sample is the ADC line of clock `first`.
+
+    Returns the sample store, the marker counts by running superframe index (only strobes taken in the epoch
+    mark it) and the map from a sample count to its ADC clock."""
+    i = adc_i[first:last]
+    q = adc_q[first:last]
+    numbers = [number for number, clock in enumerate(strobe_clocks) if clock >= first]
+    marks = [(strobe_clocks[number] - first, (number + 1) & 3) for number in numbers]
+    d_i, d_q, sf, sfn, _ = ddc.run_steady(i, q, marks, car.nco(), car.decim())
+    result = mf.epoch(d_i, d_q, sf, sfn, car.mfstep(), car.rolloff)
+    store = det.Samples(len(result['i']) + 16)
+    for k in range(len(result['i'])):
+        store.put(int(result['count'][k]), int(result['i'][k]), int(result['q'][k]), 0)
+    markers = {}
+    for number, k in zip(numbers, np.flatnonzero(result['sf'])):
+        markers[number] = int(result['count'][k])
+    newest = result['newest']
+    period = 1 << car.decim()
+
+    def clock_of(count, newest=newest, period=period):
+        index = min(max(count - 1, 0), len(newest) - 1)
+        return first + (int(newest[index]) + 1) * period - 1
+    stages['mf'].extend((car.index, i, q, n, f, m) for i, q, n, f, m in zip(
+        result['i'], result['q'], result['count'], result['sf'], result['sfn']))
+    return store, markers, clock_of
+
+
 def front_end(sc, adc_i, adc_q, first_valid, last_valid, strobe_clocks, stages):
     """ddc and mf of one phase, per carrier: sample store and marker counts."""
-    out = {}
-    for car in sc.carriers:
-        i = adc_i[first_valid:last_valid]
-        q = adc_q[first_valid:last_valid]
-        marks = [(clock - first_valid, (number + 1) & 3) for number, clock in enumerate(strobe_clocks)]
-        d_i, d_q, sf, sfn, _ = ddc.run_steady(i, q, marks, car.nco(), car.decim())
-        result = mf.epoch(d_i, d_q, sf, sfn, car.mfstep(), car.rolloff)
-        store = det.Samples(len(result['i']) + 16)
-        for k in range(len(result['i'])):
-            store.put(int(result['count'][k]), int(result['i'][k]), int(result['q'][k]), 0)
-        # markers by running superframe index, so any number of superframes can be told apart
-        markers = {}
-        for number, k in enumerate(np.flatnonzero(result['sf'])):
-            markers[number] = int(result['count'][k])
-        newest = result['newest']
-        period = 1 << car.decim()
-
-        def clock_of(count, newest=newest, period=period):
-            index = min(max(count - 1, 0), len(newest) - 1)
-            return first_valid + (int(newest[index]) + 1) * period - 1
-        out[car.index] = (store, markers, clock_of)
-        stages['mf'].extend((car.index, i, q, n, f, m) for i, q, n, f, m in zip(
-            result['i'], result['q'], result['count'], result['sf'], result['sfn']))
-    return out
+    return {car.index: carrier_epoch(car, adc_i, adc_q, first_valid, last_valid, strobe_clocks, stages)
+            for car in sc.carriers}
 
 
 class BackEnd:
@@ -1044,14 +1051,14 @@ def superframe_index(window, strobe_times, first_timestamp=0):
                if (time - FIRST_TIMESTAMP - first_timestamp) % TIME_MODULO <= window.strobe_clock)
 
 
-def engine_queues(sc, front, per_carrier, strobe_times, disabled_at, uw_table):
+def engine_queues(sc, front, per_carrier, strobe_times, spans, uw_table):
     """The windows that join det's queues, per carrier in order, as engine_overruns takes them."""
     carriers = {c.index: c for c in sc.carriers}
     queues = {}
     for c, windows in per_carrier.items():
         car = carriers[c]
         store, markers, clock_of = front[c]
-        if c in disabled_at:
+        if spans.get(c):
             raise ValueError('engine_overruns does not model a carrier disable')
         entries, ends, found_before = [], [], []
         for w in sorted(windows, key=lambda item: (item.strobe_clock, item.due, item.slot)):
@@ -1073,10 +1080,33 @@ def engine_queues(sc, front, per_carrier, strobe_times, disabled_at, uw_table):
     return queues
 
 
-def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=None):
-    """det on every window in plan order per carrier, then the back end."""
+def window_epoch(c, w, issue, spans):
+    """The epoch of carrier c in which a window reaches det, at clock `issue`.
+
+    spans holds the carrier's disables in order as (disable clock, first clock of the next epoch or None, that
+    epoch). Returns the epoch's index, its first clock (None for the first epoch of the phase) and the next
+    disable clock, or None when the window reaches det while the carrier is disabled."""
+    start, index = None, 0
+    for off, on, _ in spans:
+        if abs(issue - off) < TIMING_MARGIN:
+            raise ValueError('carrier %d slot %d: window too close to the carrier disable' % (c, w.slot))
+        if issue < off:
+            return index, start, off
+        if on is not None and abs(issue - on) < TIMING_MARGIN:
+            raise ValueError('carrier %d slot %d: window too close to the carrier enable' % (c, w.slot))
+        if on is None or issue < on:
+            return None
+        start, index = on, index + 1
+    return index, start, None
+
+
+def receive(sc, front, back, plan_windows, strobe_times, uw_table, spans=None):
+    """det on every window in plan order per carrier, then the back end.
+
+    spans gives per carrier its disables in the last phase, each with the clock and the front end of the epoch
+    that an aimed enable starts (see window_epoch)."""
     carriers = {c.index: c for c in sc.carriers}
-    disabled_at = disabled_at or {}
+    spans = spans or {}
     per_carrier = {}
     for vno_windows in plan_windows:
         for w in vno_windows:
@@ -1085,28 +1115,35 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
     detected = []
     overruns = set()
     if sc.engine_schedule:
-        overruns = engine_overruns(sc, engine_queues(sc, front, per_carrier, strobe_times, disabled_at, uw_table),
+        overruns = engine_overruns(sc, engine_queues(sc, front, per_carrier, strobe_times, spans, uw_table),
                                    carrier_regions(sc))
     for c, windows in per_carrier.items():
         car = carriers[c]
         win = search_halfwidth(car)
         fdelay = filter_delay_samples(car)
-        store, markers, clock_of = front[c]
+        epochs = [front[c]] + [epoch for _, on, epoch in spans.get(c, []) if on is not None]
+        current = 0
         end_previous = None
         queued = []               # earliest clock at which each queued window leaves
         for w in sorted(windows, key=lambda item: (item.strobe_clock, item.due, item.slot)):
-            if c in disabled_at:
-                issue = w.strobe_clock + max(w.due, 1)
-                if abs(issue - disabled_at[c]) < TIMING_MARGIN or (
-                        issue < disabled_at[c] and issue + w.len * car.clocks_per_symbol > disabled_at[c]):
-                    raise ValueError('carrier %d slot %d: window too close to the carrier disable' % (c, w.slot))
-                if issue > disabled_at[c]:
-                    back.count(w.vno, records.EVT_DROP['carrier_disabled'])
-                    outcomes.append((w, 'carrier_disabled'))
-                    continue
+            issue = w.strobe_clock + max(w.due, 1)
+            place = window_epoch(c, w, issue, spans.get(c, []))
+            if place is None:
+                back.count(w.vno, records.EVT_DROP['carrier_disabled'])
+                outcomes.append((w, 'carrier_disabled'))
+                continue
+            index, start, off = place
+            if index != current:
+                # E(c) is unset while the carrier is disabled
+                current, end_previous = index, None
+            store, markers, clock_of = epochs[index]
             number = superframe_index(w, strobe_times, sc.first_timestamp)
-            p0 = det.nominal_position(markers[number], w.start, fdelay)
-            s0 = p0 - 2 * win - 1
+            missed = start is not None and number not in markers
+            if missed and w.strobe_clock == start - 1:
+                raise ValueError('carrier %d slot %d: the enable takes effect in the clock of the strobe pulse, '
+                                 'which leaves the marker entry waiting for a strobe of the same number' % (c, w.slot))
+            p0 = None if missed else det.nominal_position(markers[number], w.start, fdelay)
+            s0 = None if missed else p0 - 2 * win - 1
 
             # a window that meets a full queue is refused on arrival
             arrival = w.strobe_clock + max(w.due, 1) + 1
@@ -1118,7 +1155,23 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, disabled_at=N
                 outcomes.append((w, 'plan_conflict'))
                 continue
             back.count(w.vno, records.EVT_WINDOW)
-            queued.append(max([arrival, clock_of(det.span(p0, car.l0, win)[1] + 1)] + queued[-1:]))
+            if missed:
+                # its strobe came while the carrier was disabled, so the marker entry stays missed and the
+                # engine drops the window as soon as it reaches the head
+                back.count(w.vno, records.EVT_DROP['carrier_disabled'])
+                outcomes.append((w, 'carrier_disabled'))
+                queued.append(max([arrival] + queued[-1:]))
+                continue
+            written = clock_of(det.span(p0, car.l0, win)[1] + 1)
+            if off is not None and arrival + TIMING_MARGIN < off < written - TIMING_MARGIN:
+                # still waiting for its span at the disable, which drops every queued window
+                back.count(w.vno, records.EVT_DROP['carrier_disabled'])
+                outcomes.append((w, 'carrier_disabled'))
+                queued.append(max([arrival, off] + queued[-1:]))
+                continue
+            if off is not None and issue + w.len * car.clocks_per_symbol > off:
+                raise ValueError('carrier %d slot %d: window too close to the carrier disable' % (c, w.slot))
+            queued.append(max([arrival, written] + queued[-1:]))
             if end_previous is not None and s0 < end_previous:
                 back.count(w.vno, records.EVT_DROP['plan_conflict'])
                 outcomes.append((w, 'plan_conflict'))
@@ -1184,6 +1237,37 @@ def strobe_write(plan_model, script, when, strobes, action, late):
     script.lines.extend(lines)
 
 
+# CARRIER DISABLES AND AIMED ENABLES
+
+def carrier_restarts(sc, strobes):
+    """Per carrier, the disables of the last phase as (disable clock, first clock of the next epoch or None)."""
+    last = len(sc.phases) - 1
+    symbol_clocks = max(c.clocks_per_symbol for c in sc.carriers)
+    changes = {}
+    for index, after, addr, data in sc.late_writes:
+        for car in sc.carriers:
+            if index != last or addr != car_reg(car.index, CAR_CTRL):
+                continue
+            if data & 1:
+                raise ValueError('carrier %d is enabled by a write whose clock the APB timing decides, so its epoch '
+                                 'is unknown; aim the enable at a strobe (strobe_enables)' % car.index)
+            changes.setdefault(car.index, []).append((strobes[0] + int(after * symbol_clocks), 0))
+    for index, n, c, j in sc.strobe_enables:
+        if index == last:
+            # The enable takes effect at the end of its first access clock P + j, so the ddc takes the ADC line
+            # of the next clock as sample 0 of the new epoch.
+            changes.setdefault(c, []).append((strobes[n] + j + 1, 1))
+    restarts = {}
+    for c, events in changes.items():
+        events.sort()
+        if [en for _, en in events] != [k & 1 for k in range(len(events))]:
+            raise ValueError('carrier %d: disables and enables do not alternate from a disable' % c)
+        offs = [clock for clock, en in events if not en]
+        ons = [clock for clock, en in events if en] + [None]
+        restarts[c] = list(zip(offs, ons))
+    return restarts
+
+
 # TOP
 
 def plan_clocks(sc, phase, first_valid):
@@ -1229,6 +1313,8 @@ def run(sc, out):
         events += [(strobes[0] + int(after * symbol_clocks), 6 + k, ('ops', lines))
                    for k, (index, after, lines) in enumerate(sc.late_ops) if index == number]
         events += strobe_write_events(sc, number, strobes, 6 + len(sc.late_ops))
+        events += [(strobes[n] + min(j, 0) - STROBE_LEAD, 6 + len(sc.late_ops) + len(sc.strobe_writes) + k,
+                    ('enable', n, c, j)) for k, (index, n, c, j) in enumerate(sc.strobe_enables) if index == number]
         controls = []
         late = {}
         for when, _, action in sorted(events):
@@ -1259,6 +1345,10 @@ def run(sc, out):
                 script.lines.extend(action[1])
             elif action[0] == 'aim':
                 strobe_write(plan_model, script, when, strobes, action, late)
+            elif action[0] == 'enable':
+                _, n, c, j = action
+                car = next(car for car in sc.carriers if car.index == c)
+                script.lines.append('WS %x %05x %08x %d 0' % (strobes[n], car_reg(c, CAR_CTRL), car_ctrl(car, 1), j))
             else:
                 plan_model.clock = when
                 load_plan(sc, phase, action[1], script, plan_model, phase.swap_vnos)
@@ -1306,13 +1396,12 @@ def run(sc, out):
     back.controls = controls
     front = front_end(sc, adc_i, adc_q, first_valid, end_valid, strobes, back.stages)
     strobe_times = {n: (clock + FIRST_TIMESTAMP + sc.first_timestamp) % TIME_MODULO for n, clock in enumerate(strobes)}
-    symbol_clocks = max(c.clocks_per_symbol for c in sc.carriers)
-    disabled_at = {}
-    for index, after, addr, data in sc.late_writes:
-        for car in sc.carriers:
-            if index == len(sc.phases) - 1 and addr == car_reg(car.index, CAR_CTRL) and not data & 1:
-                disabled_at[car.index] = strobes[0] + int(after * symbol_clocks)
-    outcomes = receive(sc, front, back, plan_model.windows, strobe_times, uw_table, disabled_at)
+    spans = {}
+    for c, pairs in carrier_restarts(sc, strobes).items():
+        car = next(car for car in sc.carriers if car.index == c)
+        spans[c] = [(off, on, None if on is None else carrier_epoch(car, adc_i, adc_q, on, end_valid, strobes,
+                                                                    back.stages)) for off, on in pairs]
+    outcomes = receive(sc, front, back, plan_model.windows, strobe_times, uw_table, spans)
     back.resolve_controls(script)
     for vno_windows in plan_model.windows:
         back.stages['win'].extend((w.vno, w.car, w.slot, w.start, w.len, w.mcmask, w.sfn) for w in vno_windows)
