@@ -132,6 +132,7 @@ Markers
 A sample with ``mf_sf`` set stores its ``mf_count`` as the marker count ``M(c, mf_sfn)`` of its carrier, and the entry becomes valid.
 Each ``ddc_sf_pulse`` marks the entry ``ddc_sfn`` of every carrier invalid (a marker in the same clock wins) and stores ``ddc_sf_time`` as the strobe time of that number.
 An entry is missed while its carrier is disabled, and it stays missed until the next strobe of its number or a marker for it.
+A ``ddc_sf_pulse`` in the first clock of an enable also leaves its entry missed, because the ddc took the strobe's sample a clock earlier, while the carrier was still disabled, and no marker will come for it.
 A missed entry cannot become valid in the current superframe, so its window does not wait for it (see the acquisition engine).
 A window uses ``M(c, btp_win_sfn)`` and waits at the head of its queue while that entry is neither valid nor missed.
 

@@ -23,6 +23,11 @@ module dbd_det_sva (
     input logic [  7:0] buf_filled,
     input logic [ 31:0] mark_valid,
     input logic [ 31:0] mark_missed,
+    input logic         ddc_sf_pulse,
+    input logic [  1:0] ddc_sfn,
+    input logic         mf_valid,
+    input logic         mf_sf,
+    input logic [  2:0] mf_car,
     input logic         wr_busy,
     input logic         fill_req,
     input logic         fill_gnt,
@@ -168,6 +173,10 @@ module dbd_det_sva (
       assert property (!cfg_car_en[g] |=> buf_nw[30*g+:30] == 30'd0 && !buf_filled[g]);
       a_disabled_misses :
       assert property (!cfg_car_en[g] |=> mark_valid[4*g+:4] == 4'd0 && mark_missed[4*g+:4] == 4'hf);
+      // the ddc took this strobe's sample while the carrier was still disabled
+      a_enable_at_strobe_misses :
+      assert property (ddc_sf_pulse && cfg_car_en[g] && !$past(cfg_car_en[g]) && !(mf_valid && mf_sf && mf_car == g)
+                       |=> mark_missed[4*g+$past(ddc_sfn)]);
     end
   endgenerate
   a_marker_or_missed :
@@ -283,6 +292,11 @@ bind dbd_det dbd_det_sva u_det_sva (
     .buf_filled      (buf_filled),
     .mark_valid      (mark_valid),
     .mark_missed     (mark_missed),
+    .ddc_sf_pulse    (ddc_sf_pulse),
+    .ddc_sfn         (ddc_sfn),
+    .mf_valid        (mf_valid),
+    .mf_sf           (mf_sf),
+    .mf_car          (mf_car),
     .wr_busy         (wr_busy),
     .fill_req        (fill_req),
     .fill_gnt        (fill_gnt),

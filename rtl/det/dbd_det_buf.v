@@ -261,7 +261,9 @@ module dbd_det_buf (
 
   // MARKERS AND STROBE TIMES
   // A number is missed when its strobe found the carrier disabled, or the carrier has been
-  // disabled since. Its marker can then only come from a later superframe.
+  // disabled since. Its marker can then only come from a later superframe. The ddc takes the
+  // strobe's sample a clock before ddc_sf_pulse, so a carrier enabled in the clock of the pulse
+  // gets no marker for it, and its entry is missed by the enable a clock before.
   reg [      NSFN-1:0] mk_valid [     0:DBD_NCAR-1];
   reg [      NSFN-1:0] mk_missed[     0:DBD_NCAR-1];
   reg [ DBD_CNT_W-1:0] mk_count [0:DBD_NCAR*NSFN-1];
@@ -286,7 +288,7 @@ module dbd_det_buf (
             mk_missed[c2][s] <= 1'b0;
           end else if (ddc_sf_pulse && ddc_sfn == s[DBD_SFN_W-1:0]) begin
             mk_valid[c2][s]  <= 1'b0;
-            mk_missed[c2][s] <= 1'b0;
+            mk_missed[c2][s] <= !en_last[c2];
           end
         end
       end
