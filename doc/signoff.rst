@@ -250,7 +250,9 @@ Runs of this revision:
 * det_buf, with the sample buffer's answers registered and the read port budget of section Layout, stopped in global routing at 40 um halos with 29,101 overflow, the same pattern as sch. With 120 um halos it routes with no DRC error and meets setup, and misses hold by 0.23 ns (slow) and 0.09 ns (fast) on the data inputs of its macros. Its third run repaired the paths into its macros under 1.5 ns of hold uncertainty at the macro clock pins. The hold buffers on the macro address inputs then left 20 setup failures after global routing, repair brought them to -0.11 ns, and the last incremental global route stopped on congestion, so det_buf keeps the flow's repair and its second run stands in the known issues.
 * out stopped in global routing at 40 um halos with 73 overflow, in the channels between its record store macros and the left and right core edges. With 120 um halos it routes with no overflow and no DRC error and meets setup (+1.24 ns), but misses hold by 0.15 ns (slow) and 0.002 ns (fast) on the data inputs of its record store macros (256 x 32 two-port), although the hold hook repaired every path to 0.35 ns after the clock tree. A run with the macro hold uncertainty was not made, because it would not have finished within the session.
 
-det_acq has no finished run of this revision's sources, because the registered sample buffer answers of this revision reach it. Its first run was still in detailed routing when the session ended, with 29,981 violations after the first iteration and 14,844 after the third, so it clears them more slowly than the other runs. Its row is left out of the README table.
+* det_acq meets every check (+0.92 ns of slow setup, +0.34 ns of slow hold). Its run was resumed from global routing after the session before ended in detailed routing. The router took 29,981 violations after the first iteration down to 14,844 after the third, 1,282 after the fourth and none after the sixth, and then repaired 47 antenna violations in two more passes.
+
+The marker fix of this revision (a strobe in the first clock of a carrier enable leaves its marker entry missed) changed ``dbd_det_buf`` after the det_buf runs above, so their figures are of the revision before and its row is left out of the README table.
 
 Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 

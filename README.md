@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not release 1.0, because `make pnr` is not met on every unit. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, the known issues hold no data corruption or hang, and the synthesized whole block passes both gate-level checks. Of the 38 runs of `LAYOUT_UNITS`, 34 meet every check on this revision's sources, sch, det_buf and out miss hold by 0.08 to 0.23 ns on SRAM macro data inputs after two or three attempts each, and det_acq has no finished run (Known issues).
+This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before the det marker fix (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, 35 meet every check on this revision's sources, sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after three and two attempts, and det_buf, which the marker fix changed, has no finished run of it (Known issues).
 
 ## Features
 
@@ -90,10 +90,10 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
-| Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 34 of the 38 runs of `LAYOUT_UNITS` (Layout); sch, det_buf and out miss hold on SRAM macro data inputs, and det_acq has no finished run | `make pnr`, `make pnr_report` |
-| Netlist leaves reset from X with control outputs known | pass, whole block of this revision without buffers | `make gl_reset GL_BUFFERS=0` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of this revision without buffers | `make gl_test GL_BUFFERS=0` |
+| Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells (`8e9996a`) | `make synth` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 35 of the 38 runs of `LAYOUT_UNITS` (Layout); sch and out miss hold on SRAM macro data inputs, and det_buf has no finished run of this revision | `make pnr`, `make pnr_report` |
+| Netlist leaves reset from X with control outputs known | pass, whole block of `8e9996a` without buffers | `make gl_reset GL_BUFFERS=0` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of `8e9996a` without buffers | `make gl_test GL_BUFFERS=0` |
 
 ## Layout
 
@@ -112,7 +112,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_ctx, det_buf, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_ctx, det_acq, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
@@ -129,8 +129,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
 | det_samp | full | 25387 | 0.399 | 0 | 0 | 0.097 | 0.486 | 1.236 | 0.166 |
-| det_buf | full | 18781 | 0.321 | 0 | 0 | 0.564 | -0.228 | 5.536 | -0.089 |
 | det_interp | DET_POINTS=1 | 17890 | 0.208 | 0 | 0 | 1.619 | 0.297 | 5.779 | 0.186 |
+| det_acq | full | 39353 | 0.578 | 0 | 0 | 0.919 | 0.337 | 1.591 | 0.115 |
 | det_metric | full | 20270 | 0.235 | 0 | 0 | 5.128 | 0.284 | 7.163 | 0.138 |
 | det_taps | DET_TAPS=15 | 32332 | 0.370 | 0 | 0 | 2.631 | 0.421 | 6.200 | 0.156 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
@@ -159,14 +159,14 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of three runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
-- Layout: det_buf misses hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (`make pnr`, best of three runs on these sources: overflow at 40 um halos, this figure at 120 um, and with the macro hold hook at 1.5 ns a setup miss on the macro address inputs and congestion in global routing), the clock-tree estimate error of sch.
+- Layout: det_buf has no finished run of this revision's sources (`make pnr`), because the marker fix changed it; on the revision before it missed hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (best of three runs: overflow at 40 um halos, this figure at 120 um, and with the macro hold hook at 1.5 ns a setup miss on the macro address inputs and congestion in global routing), the clock-tree estimate error of sch. Its row is left out of the table.
 - Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error of sch; a run with the macro hold hook was not made, because it would not finish within the session.
-- Layout: det_acq has no finished run of this revision's sources (`make pnr`), because this revision changed a module of it (registered sample buffer answers) and its first run was still in detailed routing, at 14,844 violations after two optimization iterations, when the session ended; its row is left out of the table.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: unneeded fan-out register copies remain and some may merge, because the copies have not been reviewed against the block timing (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
+- Synthesis and gate level: `make synth`, `make gl_reset` and `make gl_test` ran on `8e9996a`, which differs from this revision in the marker entry of `dbd_det_buf` at a carrier enable, because the whole-block runs take longer than this session had left.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus (estimated from the unit runs of `make gl_reset`).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells in the synthesis of `make pnr`), where SRAM macros would take less area.
