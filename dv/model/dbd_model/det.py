@@ -306,7 +306,8 @@ def before(a, b):
 
 
 def marker_missed(strobe_clocks, enabled_at, clock):
-    """No strobe of the window's number came between the carrier's enable and clock, so no marker can be latched."""
+    """No strobe of the window's number came after the clock of the carrier's enable and up to clock, so no marker
+    can be latched. A strobe in the clock of the enable itself leaves the entry missed too."""
     return not any(enabled_at < at <= clock for at in strobe_clocks)
 
 

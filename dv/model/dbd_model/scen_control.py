@@ -162,11 +162,14 @@ def code_not_loaded():
 
 REENABLE_SUPERFRAME = 2000      # symbols, 160,000 clocks
 REENABLE_STARTS = (16, 1000)    # carrier 0 slots of VNO 1, each superframe
-# Each enable has its first access clock at P + j of a strobe. After the strobe (j = 3) the strobe marks nothing
+# Each enable has its first access clock A at P + j of a strobe. After the strobe (j = 3) the strobe marks nothing
 # on the carrier and its superframe's windows find their marker missed, and before it (j = -3) the strobe marks
-# sample 2 of the new epoch. j = 0 is left out, because the enable then rises in the clock of det's strobe pulse
-# and the marker entry waits for the next strobe of that number.
+# sample 2 of the new epoch.
 REENABLE_POINTS = ((2, 3), (4, -3))
+# A = P - 1 makes the strobe's line sample 0 of the new epoch. With A = P the ddc starts a line after the strobe
+# and det sees the pulse in the first clock of the enable, so the entry is missed as with A = P + 1.
+AT_STROBE_POINTS = ((1, -1), (3, 0), (5, 1))
+AT_STROBE_DISABLE = 1975        # symbols into the superframe, after the second burst and before the next strobe
 
 
 def _reenable_expected():
@@ -179,16 +182,22 @@ def _reenable_expected():
             ('record', 'record')]                      # strobe taken after the enable
 
 
-def carrier_reenable_traffic():
-    """Carrier 0 (VNO 1) is disabled twice and enabled again by writes aimed at a strobe, while carrier 1
-    (VNO 2) carries two bursts in every superframe. The first disable falls while the window of the second
-    slot of superframe 1 waits for its span, so that window is dropped as 'carrier disabled'. The enable three
-    clocks after strobe 2 leaves both windows of superframe 2 without a marker, and they are dropped at the
-    head of the queue. Superframe 3 decodes its first burst on the new epoch, and the second disable comes
-    before the window of its second slot, which det refuses. The enable three clocks before strobe 4 lets
-    that strobe mark the new epoch, so both bursts of superframe 4 are records."""
+def _at_strobe_expected():
+    return [('record', 'record'),                      # disabled after the second burst
+            ('record', 'record'),                      # A = P - 1, the strobe marks sample 0
+            ('record', 'record'),                      # disabled after the second burst
+            ('carrier_disabled', 'carrier_disabled'),  # A = P, marker missed
+            ('record', 'record'),                      # disabled after the second burst
+            ('carrier_disabled', 'carrier_disabled'),  # A = P + 1, marker missed
+            ('record', 'record')]
+
+
+def _enable_traffic(name, expected, disables, points):
+    """Carrier 0 (VNO 1) disabled at the given symbols from the first strobe and enabled again by writes aimed at
+    the strobes of points, while carrier 1 (VNO 2) carries two bursts in every superframe. The counters of VNO 1
+    are read before every strobe."""
     base = _base()
-    rng = gen.rng_for('carrier_reenable_traffic/impairments')
+    rng = gen.rng_for(name + '/impairments')
     first = base._qpsk_carrier()
     second = _second_carrier(first)
     vnos = [base.Vno(1, ring_base=0x10000000, ring_stride=3, plan_base=0, plan_cap=4),
@@ -196,19 +205,14 @@ def carrier_reenable_traffic():
     modcods = {3: (1 << 16) | (1 << 2) | 0}
     plan = [gen.Slot(0, 1, start, 940, 0x08) for start in REENABLE_STARTS]
     plan += [gen.Slot(1, 2, start + 12, 940, 0x08) for start in REENABLE_STARTS]
-    expected = _reenable_expected()
     sends = [[base.Transmit(impairment=base._impairment(rng)) for _ in plan] for _ in expected]
     phase = base.Phase(superframe_symbols=REENABLE_SUPERFRAME, plans=[plan] * len(expected), sends=sends)
     sigma = channel.sigma_for(20.0, first.amplitude, first.rate)
-
-    # Disables in symbols from the first strobe: in superframe 1 halfway through the 5,400 clocks in which the
-    # second window waits for its span, in superframe 3 between the end of the first burst and the second window.
     off = base.car_ctrl(first, 0)
-    disables = [(0, REENABLE_SUPERFRAME + 1044, base.car_reg(0, base.CAR_CTRL), off),
-                (0, 3 * REENABLE_SUPERFRAME + 990, base.car_reg(0, base.CAR_CTRL), off)]
-    enables = [(0, n, 0, j) for n, j in REENABLE_POINTS]
+    writes = [(0, after, base.car_reg(0, base.CAR_CTRL), off) for after in disables]
+    enables = [(0, n, 0, j) for n, j in points]
 
-    # the carrier disabled drops and windows of VNO 1 so far, read before the next superframe's windows
+    # VNO 1 counts so far, read before the next superframe's windows
     drops, windows = 0, 0
     reads = []
     for number, pair in enumerate(expected):
@@ -216,6 +220,7 @@ def carrier_reenable_traffic():
         windows += sum(outcome != 'refused' for outcome in pair)
         reads.append((0, (number + 1) * REENABLE_SUPERFRAME - 20, [
             'R %05x %08x ffffffff' % (base.stat_reg(1, records.EVT_DROP['carrier_disabled']), drops),
+            'R %05x %08x ffffffff' % (base.stat_reg(1, records.EVT_DROP['plan_conflict']), 0),
             'R %05x %08x ffffffff' % (base.stat_reg(1, records.EVT_WINDOW), windows)]))
 
     def check(sc, outcomes, back):
@@ -224,20 +229,43 @@ def carrier_reenable_traffic():
             seen.setdefault(window.vno, []).append(outcome)
         wanted = ['carrier_disabled' if outcome == 'refused' else outcome for pair in expected for outcome in pair]
         if seen.get(1) != wanted:
-            raise ValueError('carrier_reenable_traffic: VNO 1 outcomes %s, the scenario assumes %s' % (
-                seen.get(1), wanted))
+            raise ValueError('%s: VNO 1 outcomes %s, the scenario assumes %s' % (name, seen.get(1), wanted))
         if seen.get(2) != ['record'] * 2 * len(expected):
-            raise ValueError('carrier_reenable_traffic: VNO 2 outcomes %s' % seen.get(2))
+            raise ValueError('%s: VNO 2 outcomes %s' % (name, seen.get(2)))
         if back.stats.get((1, records.EVT_WINDOW), 0) != windows:
-            raise ValueError('carrier_reenable_traffic: VNO 1 opens %d windows, the reads assume %d' % (
-                back.stats.get((1, records.EVT_WINDOW), 0), windows))
+            raise ValueError('%s: VNO 1 opens %d windows, the reads assume %d' % (
+                name, back.stats.get((1, records.EVT_WINDOW), 0), windows))
+        if back.stats.get((1, records.EVT_DROP['plan_conflict']), 0):
+            raise ValueError('%s: VNO 1 has plan conflicts' % name)
 
-    return base.Scenario('carrier_reenable_traffic', [first, second], vnos, modcods, [1], [phase],
-                         noise_sigma=sigma, late_writes=disables, strobe_enables=enables, late_ops=reads, check=check)
+    return base.Scenario(name, [first, second], vnos, modcods, [1], [phase], noise_sigma=sigma,
+                         late_writes=writes, strobe_enables=enables, late_ops=reads, check=check)
+
+
+def carrier_reenable_traffic():
+    """The first disable falls while the window of the second slot of superframe 1 waits for its span, so that
+    window is dropped as 'carrier disabled'. The enable three clocks after strobe 2 leaves both windows of
+    superframe 2 without a marker, and they are dropped at the head of the queue. Superframe 3 decodes its first
+    burst on the new epoch, and the second disable comes before the window of its second slot, which det refuses.
+    The enable three clocks before strobe 4 lets that strobe mark the new epoch, so both bursts of superframe 4
+    are records."""
+    # disables in superframe 1 halfway through the 5,400 clocks in which the second window waits for its span,
+    # and in superframe 3 between the end of the first burst and the second window
+    disables = (REENABLE_SUPERFRAME + 1044, 3 * REENABLE_SUPERFRAME + 990)
+    return _enable_traffic('carrier_reenable_traffic', _reenable_expected(), disables, REENABLE_POINTS)
+
+
+def carrier_enable_at_strobe():
+    """Carrier 0 is disabled after the second burst of superframes 0, 2 and 4 and enabled again with the first
+    access clock one clock before, in and one clock after the next strobe. Only the enable before the strobe
+    gets a marker for its superframe, and both bursts of every superframe after an enable are records."""
+    disables = tuple(number * REENABLE_SUPERFRAME + AT_STROBE_DISABLE for number in (0, 2, 4))
+    return _enable_traffic('carrier_enable_at_strobe', _at_strobe_expected(), disables, AT_STROBE_POINTS)
 
 
 SCENARIOS = {
     'carrier_reenable_traffic': carrier_reenable_traffic,
+    'carrier_enable_at_strobe': carrier_enable_at_strobe,
     'vno_disable_traffic': vno_disable_traffic,
     'capped_decode': capped_decode,
     'table_rewrite': table_rewrite,

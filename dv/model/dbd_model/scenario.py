@@ -1138,10 +1138,10 @@ def receive(sc, front, back, plan_windows, strobe_times, uw_table, spans=None):
                 current, end_previous = index, None
             store, markers, clock_of = epochs[index]
             number = superframe_index(w, strobe_times, sc.first_timestamp)
+            # The epoch marks only strobes on its own ADC lines. An enable whose first access clock is the strobe's
+            # clock starts the epoch a line after it, and det sees the pulse in the first clock of the enable,
+            # which leaves the entry missed as well.
             missed = start is not None and number not in markers
-            if missed and w.strobe_clock == start - 1:
-                raise ValueError('carrier %d slot %d: the enable takes effect in the clock of the strobe pulse, '
-                                 'which leaves the marker entry waiting for a strobe of the same number' % (c, w.slot))
             p0 = None if missed else det.nominal_position(markers[number], w.start, fdelay)
             s0 = None if missed else p0 - 2 * win - 1
 
