@@ -348,7 +348,7 @@ Fields are hexadecimal without prefix and separated by one space, signed fields 
    * - ``W n``
      - n idle clocks
    * - ``K car en``
-     - set ``cfg_car_en[car]`` in the clock of the next ``M`` line, which must follow
+     - set ``cfg_car_en[car]`` in the clock of the next ``M`` or ``S`` line, which must follow
    * - ``L``
      - the test fails unless the Gardner loop reaches its full depth of symbols in flight at least once
    * - ``H car n``

@@ -410,7 +410,7 @@ module tb_det;
     byte op;
     int unsigned a, b, c, d, e, f, g, h, k;
     longint unsigned t;
-    bit [7:0] en_mask, en_value;  // K lines waiting for their sample line
+    bit [7:0] en_mask, en_value;  // K lines waiting for their sample or strobe line
     en_mask  = '0;
     en_value = '0;
     fd = open_vec("det_stim.txt");
@@ -420,7 +420,8 @@ module tb_det;
       if (line.len() < 2 || line[0] == "#") continue;
       op   = line[0];
       line = line.substr(2, line.len() - 1);
-      if (en_mask != 0 && op != "K" && op != "M") fail({"a K line must be followed by a sample line: ", line});
+      if (en_mask != 0 && op != "K" && op != "M" && op != "S")
+        fail({"a K line must be followed by a sample or strobe line: ", line});
       case (op)
         "K": begin
           need_fields($sscanf(line, "%h %h", a, b), 2, line);
@@ -457,6 +458,8 @@ module tb_det;
         "S": begin
           need_fields($sscanf(line, "%h %h", a, t), 2, line);
           @(negedge clk);
+          cfg_car_en = (cfg_car_en & ~en_mask) | (en_value & en_mask);
+          en_mask = '0;
           ddc_sf_pulse = 1'b1;
           ddc_sfn = a[1:0];
           ddc_sf_time = t[47:0];

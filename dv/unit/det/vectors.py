@@ -50,6 +50,7 @@ class Lane:
                          # past the oldest word that the first read of the burst in phase needs
     credits: tuple = None  # (sent, delay): trk keeps its credits back once the first burst has sent sent PAY
                            # symbols, and returns them delay clocks after the hold of the stream starts
+    aim: tuple = None    # (sfn, j): enabled j clocks from the strobe of sfn, which is placed with the enable
 
 
 @dataclass
@@ -188,6 +189,22 @@ def directed(seed_name, rng):
         second.bursts = [Plan(2, 3, 2, 10.3, 0, MC_QPSK, present=False, sfn=2),
                          Plan(2, 3, 3, 300.3, 0, MC_QPSK, sfn=2), Plan(2, 3, 4, 2200.7, 1, MC_QPSK, sfn=2)]
         return [first, second], 0
+    if seed_name == 'enable_at_strobe':
+        # Carriers 2, 4 and 6 are enabled in the clocks P - 1, P and P + 1 of strobe 2. Only carrier 2 finds the
+        # carrier enabled in the clock before the pulse, so only its stream carries a marker for superframe 2.
+        lanes = []
+        for j, car, period, rbase, vnos in ((-1, 2, 3, 0, (1, 2)), (0, 4, 4, 570, (3, 4)), (1, 6, 6, 1140, (6, 7))):
+            lane = Lane(car, period, 64, 5, 2 + j, rbase, 560, 0xA8, 6000, markers={3: 2300}, enable_at=1000 + j,
+                        aim=(2, j))
+            if j < 0:
+                lane.markers[2] = 40
+                lane.bursts = [Plan(car, vnos[0], 0, 400.3, 0, MC_QPSK, sfn=2)]
+            else:
+                lane.bursts = [Plan(car, vnos[0], 0, 400.3, 0, MC_QPSK, sfn=2, issue=200),
+                               Plan(car, vnos[0], 1, 1200.6, 0, MC_QPSK, present=False, sfn=2, issue=210)]
+            lane.bursts.append(Plan(car, vnos[1], 2, 2600.6, 1, MC_QPSK, sfn=3))
+            lanes.append(lane)
+        return lanes, 2600 + 2 * (64 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 200
     if seed_name == 'disable_in_collect':
         # Each epoch but the last is disabled in the middle of its burst's header, 0 to 2 clocks after a
         # header word is written, so the disable meets the window's refill of that word. The last
@@ -508,12 +525,29 @@ def build(seed_name):
             if low and low[0] < 300:
                 quick.update({(key, 0), (key + 1, 1)})
     arrivals.sort()
-    switches = sorted([(lane.enable_at, key, 1) for key, lane in enumerate(lanes) if lane.enable_at]
+    switches = sorted([(lane.enable_at, key, 1) for key, lane in enumerate(lanes) if lane.enable_at and not lane.aim]
                       + [(lane.disable_at, key, 0) for key, lane in enumerate(lanes) if lane.disable_at])
+
+    # aimed enables in consecutive clocks around their strobe, a K line for the strobe's own clock
+    aimed = {}
+    for key, lane in enumerate(lanes):
+        if lane.aim:
+            sfn, j = lane.aim
+            aimed.setdefault(sfn, {}).setdefault(lane.enable_at - j, []).append((j, key))
+    groups = []
+    for sfn, by_clock in aimed.items():
+        if len(by_clock) != 1:
+            raise ValueError('enables aimed at more than one strobe of number %d' % sfn)
+        (at, members), = by_clock.items()
+        offsets = [j for j, _ in members]
+        if any(offsets.count(j) > 1 for j in offsets if j != 0):
+            raise ValueError('two carriers enabled by C lines in one clock')
+        groups.append((at + min(offsets, default=0), sfn, members))
+    groups.sort()
 
     # later strobes lead every carrier's marker of that superframe by 20 samples
     strobes = []
-    for sfn in sorted({number for lane in lanes for number in lane.markers} - {1}):
+    for sfn in sorted({number for lane in lanes for number in lane.markers} - {1} - set(aimed)):
         at = min(int((lane.markers[sfn] - 20) * lane.period) + begin(lane) for lane in lanes if sfn in lane.markers)
         strobes.append((at, sfn))
     strobes.sort()
@@ -555,6 +589,27 @@ def build(seed_name):
             last = at
             (enabled_at if enable else disabled_at)[switched] = clock
             emit(car_line(lanes[switched], enable))
+        while groups and groups[0][0] <= target:
+            at, sfn, members = groups.pop(0)
+            gap = at - last - 1
+            if gap > 0:
+                emit('W %x' % gap, gap)
+            last = at
+            offsets = [j for j, _ in members]
+            for offset in range(min(offsets + [0]), max(offsets + [0]) + 1):
+                keys = [key for j, key in members if j == offset]
+                if offset == 0:
+                    for key in keys:
+                        enabled_at[key] = clock
+                        emit('K %x 1' % lanes[key].car, 0)
+                    sftimes[sfn] = (sftime + clock - start_clock) & ((1 << 48) - 1)
+                    strobe_clocks.setdefault(sfn, []).append(clock)
+                    emit('S %x %012x' % (sfn, sftimes[sfn]))
+                elif keys:
+                    enabled_at[keys[0]] = clock
+                    emit(car_line(lanes[keys[0]], 1))
+                else:
+                    emit('W 1')
         while strobes and strobes[0][0] <= target:
             _, sfn = strobes.pop(0)
             sftimes[sfn] = (sftime + clock - start_clock) & ((1 << 48) - 1)
@@ -800,6 +855,29 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
             require(det.before(s0, ends[-1]), 'a new span lies before the last end of the first epoch')
         require(stores[0].end_aged_at(ends[-1], first.rsize) is None, 'E(c) of the first epoch set at the disable')
         require(second.enable_at - first.disable_at >= 300, 'disabled for 300 clocks')
+    elif seed_name == 'enable_at_strobe':
+        enabled_at, _, strobe_clocks, _ = switching
+        require(len(strobe_clocks[2]) == 1, 'one strobe of number 2')
+        for key, lane in enumerate(lanes):
+            sfn, j = lane.aim
+            *early, late = lane.bursts
+            require(sfn == 2 and enabled_at[key] - strobe_clocks[2][0] == j,
+                    'carrier %d enabled in clock P%+d of strobe 2' % (lane.car, j))
+            require(all(b.sfn == 2 and window_clock[id(b)] > strobe_clocks[2][0] for b in early)
+                    and late.sfn == 3, 'windows of carrier %d in superframes 2 and 3' % lane.car)
+            if j < 0:
+                require(all(outcomes[id(b)][:2] == (det.EVT_DETECT, det.END_DONE) for b in early),
+                        'superframe 2 of carrier %d marked and its burst done' % lane.car)
+            else:
+                vno = early[0].vno
+                require(len(early) == 2 and all(outcomes[id(b)] == (det.EVT_CAR_DISABLED, None, None) for b in early),
+                        'both windows of superframe 2 of carrier %d dropped' % lane.car)
+                require(sorted((port, code, number) for (port, v, code), number in events.items() if v == vno)
+                        == [(0, det.EVT_WINDOW, 2), (1, det.EVT_CAR_DISABLED, 2)],
+                        'only WINDOW and CAR_DISABLED for them')
+                require(not any(c[1] == vno for c in contexts), 'no burst context for them')
+            require(outcomes[id(late)][:2] == (det.EVT_DETECT, det.END_DONE),
+                    'burst of superframe 3 on carrier %d done' % lane.car)
     elif seed_name == 'disable_in_collect':
         *cut, last = lanes
         for lane in cut:
