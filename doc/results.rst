@@ -330,9 +330,9 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 188 entries: 127 unit lines (87 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 57 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 190 entries: 128 unit lines (88 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 58 top-level scenarios and 4 model scripts.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 57 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 58 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -435,10 +435,48 @@ The testbench operation ``WS`` places A at P + j of the strobe in clock P and ch
      - record
      - record
 
-The 'carrier disabled' and window counters of VNO 1 are read before every strobe, and records, statistics and window counts are compared with the model at the end.
-The run passed with 801 checks (``scripts/run_top.sh carrier_reenable_traffic``, 98 s of simulation).
+The 'carrier disabled', 'plan conflict' and window counters of VNO 1 are read before every strobe, and records, statistics and window counts are compared with the model at the end.
+The run passed with 811 checks (``scripts/run_top.sh carrier_reenable_traffic``, 116 s of simulation).
 A copy of the model that started each new epoch one ADC line later failed on the Es/N0, timing and frequency words of the three records of superframes 3 and 4, whose decoded bits were unchanged.
 A copy that took the two windows of superframe 2 as refused by det, rather than opened and dropped at the head of the queue, failed on the three window counter reads from the end of superframe 2 on and on the final statistics.
+These two copies were run before the 'plan conflict' reads were added.
+
+``carrier_enable_at_strobe`` has the same carriers, slots and reads and aims its enables at A = P - 1, P and P + 1.
+Carrier 0 is disabled 1,975 symbols into superframes 0, 2 and 4, about 2,800 clocks after its second burst has left the air, and enabled again at the next strobe.
+det sees the strobe as ``ddc_sf_pulse`` in P + 1, so with A = P the pulse falls in the first clock of the enable, after the ddc has taken the strobe's line while the carrier was still disabled.
+By the det note (Datapath, section Markers) the marker entry then stays missed, as with A = P + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Superframe
+     - Enable
+     - Both slots of carrier 0
+   * - 0, 2, 4
+     - none, disabled after the second burst
+     - records
+   * - 1
+     - A = P - 1, the strobe's line is sample 0 of the new epoch and carries the marker
+     - records
+   * - 3
+     - A = P, marker entry missed
+     - 'carrier disabled', windows counted
+   * - 5
+     - A = P + 1, marker entry missed
+     - 'carrier disabled', windows counted
+   * - 6
+     - none
+     - records
+
+Carrier 1 has two records in every superframe, and VNO 1 has no 'plan conflict' drop.
+The run passed with 1,003 checks (``scripts/run_top.sh carrier_enable_at_strobe``, 154 s of simulation).
+A copy of the model that kept the windows of superframe 3 waiting at the head of the queue, with no 'carrier disabled' drop, failed on the four 'carrier disabled' reads from the end of superframe 3 on and on the final statistics.
+
+The det unit seed ``enable_at_strobe`` places the same three cases exactly at det's ports.
+Carriers 2, 4 and 6 are disabled from the configuration on and enabled in the clocks P - 1, P and P + 1 of the ``ddc_sf_pulse`` of superframe number 2, the one of carrier 4 by a ``K`` line before the ``S`` line.
+Only the stream of carrier 2 carries a marker for number 2, and every stream carries one for number 3.
+Carrier 2 must detect and complete its burst of superframe 2, carriers 4 and 6 must open their two windows of superframe 2 and drop both as ``CAR_DISABLED`` on ``det_evt1`` with no burst context, and all three carriers must detect and complete their burst of superframe 3.
+The seed passed, and vectors that expected the old behaviour for carrier 4 (its first window of superframe 2 waiting at the head of the queue and everything behind it held) failed on an unexpected burst context and its symbols on carrier 4, and expected events without the two ``CAR_DISABLED`` drops of carrier 4 failed on that event count alone.
 
 The same-clock cases of the interface note (Interface, section Requests that meet) are tested by the ``meet_*`` unit benches.
 Each test aims a request at the clock of a hardware event of one unit, or sweeps it over the clocks around the event.
@@ -647,7 +685,7 @@ The random scenarios check timing-dependent outcomes with some margins:
 * Quota refusals are judged against page polls every 256 clocks per VNO.
 * The decoder wait is measured only while a VNO is surely eligible.
 * MODCOD rewrites are kept 9,000 clocks from headers of their entry.
-* A carrier enabled again carries no slot for the rest of the phase, because the random scenarios enable it by a plain write, whose clock the APB timing of the testbench decides, so the model does not know when the new epoch starts. ``carrier_reenable_traffic`` aims its enables at a strobe instead.
+* A carrier enabled again carries no slot for the rest of the phase, because the random scenarios enable it by a plain write, whose clock the APB timing of the testbench decides, so the model does not know when the new epoch starts. ``carrier_reenable_traffic`` and ``carrier_enable_at_strobe`` aim their enables at a strobe instead.
 * The fast carriers built after the small-region carrier each place one header 100 to 220 clocks ahead of one of its slots, three carriers in ``random_north_sea`` and ``random_gale`` and two in ``random_monsoon`` and ``random_squall``. The model then gives that slot's overrun after admission as sure whenever the aimed bursts are on air (16, 17, 16 and 15 bursts of the last phase), and the runs show 19, 16, 16 and 15 overruns after admission against the minimum of 3.
 * In ``random_monsoon`` and ``random_squall`` the small-region carrier (16 Msym/s) is built first, so its long-code slot is placed last and the two aiming carriers reach a short slot ahead of it. Carrier 1 uses L0 = 96, because with L0 = 64 the estimates queued ahead of the aimed header end about 130 clocks too early for its region, which is 54 words above the floor. With L0 = 64 a region 30 words above the floor also makes the aimed overrun sure, but in a run it made 80 bursts overrun after admission and left 53 records, so the region stays at 54 words.
 * After an error response, a record of the VNO whose only burst is addressed after the response is taken as started before the halt, because the port log does not show when a record starts.
@@ -656,8 +694,7 @@ The random scenarios check timing-dependent outcomes with some margins:
 
 The model gives a window of a disabled or re-enabled carrier an outcome only when it reaches det 400 clocks or more from the disable and from the enable, because btp fixes the issue of a window only to within 16 clocks of its due time and a plain disable write falls where the APB timing puts it.
 A window that waits for its span at a disable must arrive 400 clocks before it and have its span complete 400 clocks after it.
-An enable with its first access clock at the strobe (j = 0) is not placed in ``carrier_reenable_traffic``, and the model refuses a window of that superframe.
-EN then rises in the clock of det's strobe pulse, so by our reading of the det note the marker entry turns invalid rather than missed while the ddc has marked no sample, and the windows of that superframe wait at the head of the queue for the next strobe of the same number, four superframes later.
+An enable with its first access clock at the strobe (j = 0) raises EN in the clock of det's strobe pulse, after the ddc has taken the strobe's line, so the marker entry stays missed and the windows of that superframe leave as 'carrier disabled' (``carrier_enable_at_strobe``).
 
 The interrupt sweeps find the clock in which RECORD, DROP or BUS_ERROR sets from the ``irq`` port, so they rest on the specified one-clock delay from status to line.
 DROP is swept on 'no detect' drops only, whose clock ``irq_drop_sweep`` takes from the stimulus (windows 7,040 clocks apart, so the front end meets each in the same phase).

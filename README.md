@@ -180,7 +180,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Formal: the dispatch wait bound is proved at 2 VNOs, and at 8 VNOs only its per-step rules are proved (`make formal`), because with more VNOs the bound grows past 100 clocks, which the induction depth would have to exceed.
 - Test margin: random scenarios judge quota refusals, decoder waits and MODCOD rewrites with margins, because their clocks depend on timing.
 - Test gap: in the random scenarios a carrier enabled again carries no slot for the rest of the phase, because their enable writes are not aimed at a strobe, so the model does not know when the new epoch starts.
-- Test gap: a carrier enable with its first access clock in the clock of a strobe is not tested (`carrier_reenable_traffic` aims 3 clocks either side), because by the det note it turns the superframe's marker entry invalid with no marker to come, so its windows would wait for the next strobe of that number, which the model does not follow.
 - Test gap: `acq_overrun_crowd` and `acq_overrun_edge` predict which windows overrun from bounds on det's acquisition engine (0.75 to 1.5 times the specified clocks of a window, a span read within 640 clocks), because the specification gives those clocks only approximately.
 - Test gap: the overwritten check of a burst's symbol reads is not tested at its edge on a later Collect read or at the top level, because nothing that the det bench drives holds Collect behind the stream, and at the top level the read clocks depend on timing that the specification leaves free.
 - Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too (`make test`).
