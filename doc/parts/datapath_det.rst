@@ -284,6 +284,7 @@ The admission clears the carrier's sample window, so the payload reads its first
 A word overwritten during the waits therefore ends the burst with END ABORT before any PAY symbol, even though the window still held it.
 
 If the carrier is disabled in Collect or before the PRE run, the burst is dropped as ``CAR_DISABLED``. A carrier disabled during its payload ends the burst with END ABORT.
+A disable counts however short it is, because it starts a new epoch in the sample buffer. A detected burst that waits in the burst slot across a disable is dropped as ``CAR_DISABLED`` when it starts, and a burst whose carrier was disabled after its PRE run (during the estimate, header or admission waits) ends with END ABORT as soon as it reaches its payload, before it reads a payload sample.
 Once the PRE run is sent, a burst always ends with exactly one END.
 
 Scheduling

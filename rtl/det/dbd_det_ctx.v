@@ -78,30 +78,32 @@ module dbd_det_ctx (
   integer                    read_car;
 
   // CONTEXTS
-  reg     [    DET_PH_W-1:0] phase     [0:DBD_NCAR-1];
-  reg     [   DET_SYM_W-1:0] sym       [0:DBD_NCAR-1];
-  reg     [    DBD_L0_W-1:0] send      [0:DBD_NCAR-1];
-  reg     [   DET_PAY_W-1:0] pay_left  [0:DBD_NCAR-1];
-  reg     [   DET_POS_W-1:0] pos       [0:DBD_NCAR-1];
-  reg     [  DET_CRED_W-1:0] trk_cred  [0:DBD_NCAR-1];
-  reg     [  DET_INFL_W-1:0] inflight  [0:DBD_NCAR-1];
-  reg     [   DBD_END_W-1:0] end_code  [0:DBD_NCAR-1];
-  reg     [   DBD_EVT_W-1:0] drop_code [0:DBD_NCAR-1];
-  reg     [   DBD_VNO_W-1:0] drop_vno  [0:DBD_NCAR-1];
-  reg     [DET_WENTRY_W-1:0] bst_entry [0:DBD_NCAR-1];
-  reg     [DBD_TIMING_W-1:0] bst_timing[0:DBD_NCAR-1];
+  reg     [    DET_PH_W-1:0] phase      [0:DBD_NCAR-1];
+  reg     [   DET_SYM_W-1:0] sym        [0:DBD_NCAR-1];
+  reg     [    DBD_L0_W-1:0] send       [0:DBD_NCAR-1];
+  reg     [   DET_PAY_W-1:0] pay_left   [0:DBD_NCAR-1];
+  reg     [   DET_POS_W-1:0] pos        [0:DBD_NCAR-1];
+  reg     [  DET_CRED_W-1:0] trk_cred   [0:DBD_NCAR-1];
+  reg     [  DET_INFL_W-1:0] inflight   [0:DBD_NCAR-1];
+  reg     [   DBD_END_W-1:0] end_code   [0:DBD_NCAR-1];
+  reg     [   DBD_EVT_W-1:0] drop_code  [0:DBD_NCAR-1];
+  reg     [   DBD_VNO_W-1:0] drop_vno   [0:DBD_NCAR-1];
+  reg     [DET_WENTRY_W-1:0] bst_entry  [0:DBD_NCAR-1];
+  reg     [DBD_TIMING_W-1:0] bst_timing [0:DBD_NCAR-1];
   reg     [    DBD_NCAR-1:0] est_seen;
   reg     [    DBD_NCAR-1:0] res_seen;
   reg     [    DBD_NCAR-1:0] res_pass;
-  reg     [    DBD_MC_W-1:0] res_mc    [0:DBD_NCAR-1];
+  reg     [    DBD_MC_W-1:0] res_mc     [0:DBD_NCAR-1];
   reg     [    DBD_NCAR-1:0] adm_seen;
   reg     [    DBD_NCAR-1:0] adm_grant;
+  reg     [    DBD_NCAR-1:0] slot_gone;
+  reg     [    DBD_NCAR-1:0] burst_gone;
   reg     [             1:0] pre_cred;
 
   // BURST SLOT
-  reg     [DET_WENTRY_W-1:0] slot_e    [0:DBD_NCAR-1];
-  reg     [DBD_TIMING_W-1:0] slot_t    [0:DBD_NCAR-1];
-  reg     [   DET_POS_W-1:0] slot_p    [0:DBD_NCAR-1];
+  reg     [DET_WENTRY_W-1:0] slot_e     [0:DBD_NCAR-1];
+  reg     [DBD_TIMING_W-1:0] slot_t     [0:DBD_NCAR-1];
+  reg     [   DET_POS_W-1:0] slot_p     [0:DBD_NCAR-1];
 
   always @(posedge clk) begin
     if (slot_write) begin
@@ -444,6 +446,8 @@ module dbd_det_ctx (
       res_pass         <= {DBD_NCAR{1'b0}};
       adm_seen         <= {DBD_NCAR{1'b0}};
       adm_grant        <= {DBD_NCAR{1'b0}};
+      slot_gone        <= {DBD_NCAR{1'b0}};
+      burst_gone       <= {DBD_NCAR{1'b0}};
       loop_clear_valid <= 1'b0;
       loop_clear_car   <= {DBD_CAR_W{1'b0}};
       det_bst_valid    <= 1'b0;
@@ -513,6 +517,15 @@ module dbd_det_ctx (
           slot_full[c] <= 1'b1;
         end
 
+        // A disable as short as one clock starts a new epoch in the sample buffer, so a burst
+        // detected or started before it must not read samples once the carrier is enabled again.
+        if (!en_cfg[c] && (slot_full[c] || (slot_write && slot_car == c[DBD_CAR_W-1:0]))) begin
+          slot_gone[c] <= 1'b1;
+        end
+        if (!en_cfg[c]) begin
+          burst_gone[c] <= 1'b1;
+        end
+
         // credits and operations in flight
         case ({
           trk_cred_valid && trk_cred_car == c[DBD_CAR_W-1:0],
@@ -556,6 +569,8 @@ module dbd_det_ctx (
           DET_PH_IDLE: begin
             if (start_any && start_car == c[DBD_CAR_W-1:0]) begin
               slot_full[c]  <= 1'b0;
+              slot_gone[c]  <= 1'b0;
+              burst_gone[c] <= 1'b0;
               bst_entry[c]  <= slot_e[c];
               bst_timing[c] <= slot_t[c];
               pos[c]        <= slot_p[c];
@@ -565,7 +580,7 @@ module dbd_det_ctx (
               adm_seen[c]   <= 1'b0;
               drop_vno[c]   <= slot_e[c][DET_WE_VNO+:DBD_VNO_W];
               drop_code[c]  <= DBD_EVT_CAR_DISABLED;
-              phase[c]      <= en_cfg[c] ? DET_PH_COLLECT : DET_PH_DROP;
+              phase[c]      <= (en_cfg[c] && !slot_gone[c]) ? DET_PH_COLLECT : DET_PH_DROP;
             end
           end
           DET_PH_COLLECT, DET_PH_READY: begin
@@ -602,7 +617,7 @@ module dbd_det_ctx (
             end
           end
           DET_PH_PAY: begin
-            if ((samp_ovr_valid && samp_ovr_car == c[DBD_CAR_W-1:0]) || !en_cfg[c]) begin
+            if ((samp_ovr_valid && samp_ovr_car == c[DBD_CAR_W-1:0]) || !en_cfg[c] || burst_gone[c]) begin
               end_code[c] <= DBD_END_ABORT;
               phase[c]    <= DET_PH_END;
             end else if (pay_left[c] == {DET_PAY_W{1'b0}}) begin
