@@ -162,6 +162,8 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Layout: det_buf has no finished run of this revision's sources (`make pnr`), because the marker fix changed it; on the revision before it missed hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (best of three runs: overflow at 40 um halos, this figure at 120 um, and with the macro hold hook at 1.5 ns a setup miss on the macro address inputs and congestion in global routing), the clock-tree estimate error of sch. Its row is left out of the table.
 - Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error of sch; a run with the macro hold hook was not made, because it would not finish within the session.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
+- Review (not yet run): det, a carrier disable of a few clocks that ends while the acquisition engine finishes a window after its last read (about 20 to 30 clocks) still writes the detection into the burst slot and sets E(c) from old-epoch counts, so the carrier's later windows end as 'plan conflict' until the new epoch passes that point, because the engine tests the enable only during its reads and the specification covers only that case.
+- Review (not yet run): det, L0 and UWSEL of CAR_CTRL are read live by a burst after its PRE run starts, so a rewrite while the carrier is disabled and a burst is past its PRE run changes that burst's header length and UW tags, because the context keeps no copy of them; software that writes CAR_CTRL only with the carrier's current L0 and UWSEL is not affected.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: unneeded fan-out register copies remain and some may merge, because the copies have not been reviewed against the block timing (Design review, DR-52).
