@@ -19,6 +19,7 @@ MC_APSK = (1 << 16) | (90 << 6) | (6 << 2) | 2    # 16APSK, code 6, short
 EMPTY_WINDOWS = 48
 READ_EDGES = ('read_overwritten', 'read_one_short')
 LATER_EDGES = ('later_read_overwritten', 'later_read_one_short')
+SHORT_DISABLES = ('short_disable_slot', 'short_disable_header')
 HOLD_CLOCKS = 7000
 RESUME_CLOCKS = 16   # clocks a resumed payload symbol may take, a bound the specification does not give
 
@@ -285,6 +286,37 @@ def directed(seed_name, rng):
         clocks = sum(lane.count * lane.period + 200 for lane in epochs + [last])
         for helper in helpers:
             helper.count = int(clocks // helper.period)
+        return epochs + [last] + helpers, 0
+    if seed_name in SHORT_DISABLES:
+        # Carrier 2 and the helper carriers 0 and 5 fill every clock with a sample line, so a K line can hold
+        # carrier 2 low for exactly one clock. Each cut epoch holds its first burst in a wait after its PRE run
+        # across the disable, in the slot case with a second burst in the burst slot behind it, and the bursts of
+        # the last epoch must complete.
+        slot = seed_name == 'short_disable_slot'
+        burst_samples = 2 * (64 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK))
+        epochs = []
+        for sfn, low, wait in ((1, 1, 'header' if slot else 'admission'), (2, 3 if slot else 1, 'header')):
+            lane = Lane(2, 3, 64, 5, 1, 0, 1024, 0xA8, 6000, markers={sfn: 60 if sfn == 1 else 40}, phase=(0, 3))
+            first = Plan(2, sfn, 2 * sfn - 2, 400.3 if sfn == 1 else 2000.3, 0, MC_QPSK, sfn=sfn)
+            lane.bursts = [first]
+            if slot:
+                lane.bursts.append(Plan(2, sfn, 2 * sfn - 1, first.at + burst_samples + 150.6, 1, MC_QPSK, sfn=sfn))
+            lane.count = (int(lane.bursts[-1].at) + 900) | 3
+            lane.cut = (lane.count, 0, low)
+            hold = int((lane.count - first.at - 2 * (64 + HDR_SYMBOLS)) * lane.period) + 2500
+            if wait == 'header':
+                first.hdelay = hold
+            else:
+                first.adelay = hold
+            epochs.append(lane)
+        last = Lane(2, 3, 64, 5, 1, 0, 1024, 0xA8, 6000, markers={3: 40}, phase=(0, 3))
+        last.bursts = [Plan(2, 3, 4, 2000.3, 0, MC_QPSK, sfn=3)]
+        if not slot:
+            last.bursts.append(Plan(2, 3, 5, 2000.3 + burst_samples + 150.6, -1, MC_QPSK, sfn=3))
+        last.count = int(last.bursts[-1].at) + burst_samples + 100
+        clocks = sum(lane.count * lane.period + 200 for lane in epochs + [last])
+        helpers = [Lane(car, 3, 32, 2, 0, rbase, 128, 0x98, 3000, count=int(clocks // 3), phase=(residue, 3))
+                   for car, rbase, residue in ((0, 1024, 1), (5, 1152, 2))]
         return epochs + [last] + helpers, 0
     if seed_name in READ_EDGES:
         # Carrier 1 keeps its second burst in the burst slot until the late header decision of its first, and
@@ -652,10 +684,12 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
 
     count(0, 5, det.EVT_CAR_DISABLED)
     enabled_at, disabled_at, strobe_clocks, released = switching
+    idle = {}                            # per carrier, the clock its context is idle again
     for key, lane in enumerate(lanes):
         store = stores[key]
         end_previous = None              # E(c) of this epoch, with the clock it is unset
-        free_at = 0                      # clock the carrier's context is idle again
+        free_at = idle.get(lane.car, 0)  # a burst of the last epoch can hold the context into this one
+        disabled = disabled_at.get(key)
         taken = []                       # earliest clock the engine can take each queued window
         for burst in lane.bursts:
             arrival = window_clock[id(burst)]
@@ -689,6 +723,8 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
 
             # the engine also takes a window whose span is already partly overwritten
             taken.append(max(head, lost) if lost is not None and lost < ready else ready)
+            if disabled is not None and taken[-1] > disabled - MARGIN:
+                raise ValueError('window %d of carrier %d is too close to its disable' % (burst.slot, lane.car))
 
             if end_previous is not None and det.before(store.real(s0), end_previous[0]):
                 aged = end_previous[1]
@@ -715,9 +751,19 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
             window = det.Window(lane.car, burst.vno, burst.slot, start, 0xFFFF, 0xFF, burst.sfn)
             track = det.Track(store.ri, store.rq, acq.pos0, lane.l0, lane.loop)
 
+            started = max(free_at, taken[-1])
+
+            # a burst that waited in the burst slot across a disable is dropped when it starts
+            if disabled is not None and taken[-1] < disabled < started + MARGIN:
+                if started - disabled < MARGIN:
+                    raise ValueError('burst %d of carrier %d starts too close to its disable' % (burst.slot, lane.car))
+                count(1, burst.vno, det.EVT_CAR_DISABLED)
+                outcomes[id(burst)] = (det.EVT_DETECT, None, acq)
+                free_at = started
+                continue
+
             # a first word overwritten when the context starts the burst drops it in Collect, and a first symbol
             # before the carrier's first sample always does
-            started = max(free_at, taken[-1])
             lost = store.overwritten_at(track.sample_span()[0], lane.rsize)
             if lost is not None and lost != det.BEFORE_FIRST and abs(lost - started) < MARGIN:
                 raise ValueError('burst %d of carrier %d is too close to an overrun in Collect' % (burst.slot, lane.car))
@@ -727,7 +773,6 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 continue
 
             # a disable before the last header word is written drops the burst in Collect
-            disabled = disabled_at.get(key)
             header_end = store.word_written(acq.n_det + 2 * (lane.l0 + HDR_SYMBOLS) + 4)
             if disabled is not None and (header_end is None or header_end > disabled - MARGIN):
                 if disabled - taken[-1] < MARGIN or (header_end is not None and header_end - disabled < MARGIN):
@@ -748,6 +793,11 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 code = det.END_REJECT
             elif not burst.grant:
                 code = det.END_DENY
+            elif disabled is not None and disabled < answer + MARGIN:
+                # a disable in the waits after the PRE run, however short, ends the burst as its payload starts
+                if disabled - collect_end - lane.l0 < MARGIN or answer - disabled < MARGIN:
+                    raise ValueError('burst %d of carrier %d is too close to its disable' % (burst.slot, lane.car))
+                code = det.END_ABORT
             else:
                 first = (bst.track.pos >> 16) - 2
                 lost = store.overwritten_at(first, lane.rsize)
@@ -765,6 +815,7 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 symbols.append((lane.car, kind, last, i, q, tag))
             outcomes[id(burst)] = (det.EVT_DETECT, code, acq)
             free_at = end_clock + len(bst.pay) // 4
+        idle[lane.car] = free_at
     return symbols, contexts, responses, events, outcomes
 
 
@@ -970,6 +1021,40 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
                     'burst %d detected and dropped once, at the disable' % burst.slot)
         require(not any(c[1] != last.bursts[0].vno for c in contexts), 'no context for a burst cut in Collect')
         require(outcomes[id(last.bursts[0])][:2] == (det.EVT_DETECT, det.END_DONE), 'burst after the last enable done')
+    elif seed_name in SHORT_DISABLES:
+        cut = [lane for lane in lanes if lane.cut]
+        last = lanes[len(cut)]
+        for key, lane in enumerate(cut):
+            first, *waiting = lane.bursts
+            low = lane.cut[2]
+            disabled = disabled_at[key]
+            require(enabled_at[key + 1] - disabled == low and low <= 3, 'carrier low for %d clocks' % low)
+            require(all(window_clock[id(b)] < disabled for b in lane.bursts), 'windows of the epoch before its disable')
+
+            # the disable falls after the first burst's PRE run, inside the wait that the response holds
+            header = stores[key].word_written(outcomes[id(first)][2].n_det + 2 * (lane.l0 + HDR_SYMBOLS) + 4)
+            pre_end = header + lane.l0
+            if first.adelay > first.hdelay:
+                opened = pre_end + LRE_EST_DELAY + 2 * HDR_SYMBOLS + first.hdelay
+                closed = opened + first.adelay
+            else:
+                opened = pre_end + LRE_EST_DELAY
+                closed = opened + 2 * HDR_SYMBOLS + first.hdelay
+            require(first.passes and first.grant and opened + 500 < disabled < closed - MARGIN,
+                    'disable inside the %s wait of burst %d' % ('admission' if first.adelay > first.hdelay
+                                                                else 'header', first.slot))
+            require(outcomes[id(first)][:2] == (det.EVT_DETECT, det.END_ABORT)
+                    and any(c[2] == first.slot for c in contexts), 'burst %d ends with END ABORT' % first.slot)
+            for burst in waiting:
+                require(outcomes[id(burst)][:2] == (det.EVT_DETECT, None)
+                        and not any(c[2] == burst.slot for c in contexts),
+                        'burst %d detected before the disable and dropped at its start' % burst.slot)
+            require(sorted((port, code, number) for (port, vno, code), number in events.items() if vno == first.vno)
+                    == sorted([(0, det.EVT_WINDOW, 1 + len(waiting)), (1, det.EVT_DETECT, 1 + len(waiting))]
+                              + [(1, det.EVT_CAR_DISABLED, len(waiting))] * bool(waiting)),
+                    'only WINDOW, DETECT and CAR_DISABLED for VNO %d' % first.vno)
+        require(all(outcomes[id(b)][:2] == (det.EVT_DETECT, det.END_DONE) for b in last.bursts),
+                'bursts of the last epoch done')
     elif seed_name in READ_EDGES:
         lost = seed_name == 'read_overwritten'
         for key, lane in enumerate(lanes):
