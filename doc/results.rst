@@ -395,6 +395,14 @@ The first seed must end with END ABORT after 665 PAY symbols, the last of them s
 Both passed, the resumed read came 25 clocks after the credits returned (2,524 clocks into the stop) in a traced copy of the bench, and each failed with its stream moved by one word against unchanged expected files.
 A later Collect read is not held, because nothing that the bench drives stops Collect while the stream runs.
 
+The det unit seeds ``short_disable_slot`` and ``short_disable_header`` disable carrier 2 for one clock, and in a second cut of the first seed for three clocks.
+Two helper carriers fill every clock with a sample line around the cut, so the ``K`` lines before two consecutive lines give exactly one clock.
+In every cut epoch the first burst is held past its PRE run by a late header or admission answer, and in ``short_disable_slot`` a second burst is detected and waits in the burst slot behind it.
+The held burst must end with END ABORT before any PAY symbol, the waiting burst must be dropped as ``CAR_DISABLED`` on ``det_evt1`` with no burst context, and the bursts of the last epoch must complete.
+Both seeds passed, and vectors that expected the behaviour before the fix failed: the waiting bursts starting Collect failed on an unexpected burst context, and one PAY symbol ahead of END ABORT failed on the END symbol.
+The vectors of the other det seeds are unchanged by the model rules these seeds needed.
+A disable after the engine's last read of a window, while the metric is computed, is not decided by the det note, so the model refuses windows within 2,000 clocks of a disable and no seed places one there.
+
 Three top-level scenarios reset the block in mid traffic.
 In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the second burst, while the write responses of the first burst's record are held back, and the superframes after it are checked as in any scenario.
 ``reset_first_access`` and ``reset_first_setup`` reset twice in the same way. After the first reset they write ``RING_BASE`` of VNO 1, and after the second they read ``DET_ETA``, which must read 0.
