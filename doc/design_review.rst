@@ -315,3 +315,13 @@ A row whose test is not written yet says so and is also listed in the README, se
      - serious
      - The builder marks a record from its pop until its start reaches the tracker, and RESTART clears HALTED only when the VNO has no such record either, so B starts behind the halt and leaves as 'bus error'.
      - ``unit meet_out restart_after_error_at_pick`` (fails without the fix on checker property ``a_clear_empty`` and on RING_PROD, ``VNO_STATUS`` and both counters); the other ``meet_out`` cases, every ``unit out`` and ``backend`` seed, the ``dbd_out`` formal tasks and the top-level bus error scenarios
+   * - DR-61
+     - Carrier c is enabled by a CAR_CTRL write whose access clock is the clock P of a superframe strobe. The ddc takes the strobe's sample in P, while the carrier is still disabled, so no marker comes for that superframe, and det sees the strobe in P + 1 with the carrier enabled and marked the entry invalid instead of missed. The superframe's windows of c waited at the head of its queue for the next strobe of the same number, later windows of c were dropped as 'plan conflict', and the waiting window then ran on a superframe four strobes later (found by reasoning, confirmed against the RTL).
+     - serious
+     - The entry is missed when the carrier was disabled in the clock before ``ddc_sf_pulse``, so the windows leave as 'carrier disabled' as after any later enable, and the carrier carries bursts from the next superframe.
+     - top-level ``carrier_enable_at_strobe`` (enables at P - 1, P and P + 1); det unit seed ``enable_at_strobe`` (enable in the clock of the pulse, one before and one after); checker property ``a_enable_at_strobe_misses``
+   * - DR-62
+     - A carrier disable of one clock restarts the carrier's epoch in the sample buffer. A burst detected before it and waiting in the burst slot started Collect afterwards on old-epoch positions, and a burst disabled during its estimate, header or admission wait reached its payload with the carrier enabled again. Both waited for words that the new epoch writes only after as long as the carrier had run before, with the burst's pages held (found by review).
+     - serious
+     - The context keeps whether the carrier was disabled since the slot's detection and since the burst's start. The first drops the burst as 'carrier disabled' when it starts, and the second ends it with END ABORT when it enters its payload, before it reads a payload sample. A disable of a few clocks after the acquisition engine's last read of a window is still open (README, Known issues).
+     - det unit seeds ``short_disable_slot`` (one and three clocks, burst in the slot) and ``short_disable_header`` (one clock in the admission wait and in the header wait)
