@@ -330,7 +330,7 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 190 entries: 128 unit lines (88 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 58 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 192 entries: 130 unit lines (90 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 58 top-level scenarios and 4 model scripts.
 
 The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 58 top-level scenarios.
 Every default code appears in the records of the random top-level scenarios.
