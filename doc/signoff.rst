@@ -252,7 +252,7 @@ Runs of this revision:
 
 * det_acq meets every check (+0.92 ns of slow setup, +0.34 ns of slow hold). Its run was resumed from global routing after the session before ended in detailed routing. The router took 29,981 violations after the first iteration down to 14,844 after the third, 1,282 after the fourth and none after the sixth, and then repaired 47 antenna violations in two more passes.
 
-The marker fix of this revision (a strobe in the first clock of a carrier enable leaves its marker entry missed) changed ``dbd_det_buf`` after the det_buf runs above, so their figures are of the revision before and its row is left out of the README table.
+The marker fix of this revision (a strobe in the first clock of a carrier enable leaves its marker entry missed, DR-61) changed ``dbd_det_buf`` after the det_buf runs above, and the short-disable fix (DR-62) changed ``dbd_det_ctx`` after the det_ctx run, so their figures are of the revision before and their rows are left out of the README table.
 
 Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 

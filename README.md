@@ -112,7 +112,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_ctx, det_acq, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_acq, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
@@ -124,7 +124,6 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | mf_rrc | NCAR=2 MF_RRC_TAPS=9 | 28016 | 0.371 | 0 | 0 | 3.381 | 0.293 | 6.750 | 0.161 |
 | mf_ctl | full | 42840 | 0.877 | 0 | 0 | 2.368 | 0.385 | 3.856 | 0.188 |
 | det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
-| det_ctx | full | 19915 | 0.352 | 0 | 0 | 1.321 | 0.264 | 5.662 | 0.168 |
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
@@ -159,6 +158,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of three runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
+- Layout: det_ctx has no run of this revision's sources (`make pnr`), because the short-disable fix (DR-62) changed it after its run, which met every check; its row is left out of the table.
 - Layout: det_buf has no finished run of this revision's sources (`make pnr`), because the marker fix changed it; on the revision before it missed hold by 0.228 ns at the slow corner and 0.089 ns at the fast one on the data inputs of its sample buffer macros (best of three runs: overflow at 40 um halos, this figure at 120 um, and with the macro hold hook at 1.5 ns a setup miss on the macro address inputs and congestion in global routing), the clock-tree estimate error of sch. Its row is left out of the table.
 - Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, second attempt on these sources, after a first that overflowed in global routing at 40 um halos), the clock-tree estimate error of sch; a run with the macro hold hook was not made, because it would not finish within the session.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
