@@ -20,7 +20,7 @@ Synthesis results
 -----------------
 
 The figures are the worst slack after synthesis, port buffering and electrical repair, without wires.
-The unit figures come from ``make synth`` on the RTL of commit ``8e9996a``. The only later RTL change, the marker fix in ``dbd_det_buf`` (one term of the marker entry update), has not been synthesized.
+The unit figures come from ``make synth`` on the RTL of commit ``8e9996a``. The later RTL changes, the marker fix in ``dbd_det_buf`` (DR-61) and the short-disable fix in ``dbd_det_ctx`` (DR-62), have not been synthesized.
 ddc, mf, btp, dmp, sch and ldpc have the sources of the run before and were synthesized again in one call with 2 jobs, where ddc took 35 minutes of Yosys.
 det, lre, hdr, trk and out were synthesized after this revision's changes, beside three layout runs.
 The column "Setup in the whole block" is of the revision of commit ``bd1f5ed``. The block step of this revision (``SYNTH_UNITS=top``, under a 16 GB limit after a first attempt beside the layout runs was stopped by the kernel for lack of memory) gives +1.03 ns on 2,405,534 cells with no failing endpoint, again on det's ``u_samp.win_word`` into ``fill_word``, and per unit +5.06 (ddc), +4.00 (mf), +2.60 (btp), +1.03 (det), +1.75 (lre), +6.02 (hdr), +3.96 (trk), +4.65 (dmp), +2.74 (sch), +1.51 (ldpc) and +2.67 ns (out).
@@ -384,7 +384,7 @@ What they do not check
 Gate-level results
 ------------------
 
-The netlists come from ``make synth`` runs on the RTL of commit ``8e9996a``. The marker fix in ``dbd_det_buf`` came later, and neither check has run on a netlist with it.
+The netlists come from ``make synth`` runs on the RTL of commit ``8e9996a``. The det fixes DR-61 and DR-62 came later, and neither check has run on a netlist with them.
 ddc, mf, btp, dmp, sch and ldpc were synthesized on unchanged sources at the start of the session, and det, lre, hdr, trk and out again after their changes, and every unit netlist matches the digest of the current sources.
 On these netlists the whole block without buffers passes both checks, beside three layout runs and a CI run:
 

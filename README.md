@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before the det marker fix (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, 35 meet every check on this revision's sources, sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after three and two attempts, and det_buf, which the marker fix changed, has no finished run of it (Known issues).
+This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before two det fixes of this session's review (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, 34 meet every check on this revision's sources, sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after three and two attempts, and det_buf and det_ctx, which the det fixes changed, have no finished run of them (Known issues).
 
 ## Features
 
@@ -91,7 +91,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells (`8e9996a`) | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 35 of the 38 runs of `LAYOUT_UNITS` (Layout); sch and out miss hold on SRAM macro data inputs, and det_buf has no finished run of this revision | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 34 of the 38 runs of `LAYOUT_UNITS` (Layout); sch and out miss hold on SRAM macro data inputs, and det_buf and det_ctx have no finished run of this revision | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of `8e9996a` without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of `8e9996a` without buffers | `make gl_test GL_BUFFERS=0` |
 
@@ -168,7 +168,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: unneeded fan-out register copies remain and some may merge, because the copies have not been reviewed against the block timing (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
-- Synthesis and gate level: `make synth`, `make gl_reset` and `make gl_test` ran on `8e9996a`, which differs from this revision in the marker entry of `dbd_det_buf` at a carrier enable, because the whole-block runs take longer than this session had left.
+- Synthesis and gate level: `make synth`, `make gl_reset` and `make gl_test` ran on `8e9996a`, which differs from this revision in two det fixes (DR-61 in `dbd_det_buf`, DR-62 in `dbd_det_ctx`), because the whole-block runs take longer than this session had left.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus (estimated from the unit runs of `make gl_reset`).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells in the synthesis of `make pnr`), where SRAM macros would take less area.
