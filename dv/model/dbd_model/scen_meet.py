@@ -31,6 +31,17 @@ def _ctrl(v):
     return base.vno_reg(v, base.VNO_CTRL)
 
 
+def _two_entry_ring(v1):
+    # VNO 1's ring cut to two entries while it is disabled before the first strobe
+    base = _base()
+    ring = dataclasses.replace(v1, ring_log2=1)
+    ring_cfg = ring.ring_log2 | (ring.ring_stride << 8)
+    return ring, [(0, -300, _ctrl(1), 0),
+                  (0, -280, base.vno_reg(1, base.RING_BASE), ring.ring_base),
+                  (0, -280, base.vno_reg(1, base.RING_CFG), ring_cfg),
+                  (0, -260, _ctrl(1), 1)]
+
+
 # RING_CONS WRITE IN THE CLOCK RING_PROD ADVANCES
 
 def meet_cons_at_prod():
@@ -48,12 +59,7 @@ def meet_cons_at_prod():
     rng = gen.rng_for('meet_cons_at_prod/impairments')
     car = _fast_carrier()
     v1 = base.Vno(1, ring_base=0x10000000, ring_log2=4, ring_stride=3, plan_base=0, plan_cap=16, irq_mask=RECORD)
-    ring = dataclasses.replace(v1, ring_log2=1)
-    ring_cfg = ring.ring_log2 | (ring.ring_stride << 8)
-    late_writes = [(0, -300, _ctrl(1), 0),
-                   (0, -280, base.vno_reg(1, base.RING_BASE), ring.ring_base),
-                   (0, -280, base.vno_reg(1, base.RING_CFG), ring_cfg),
-                   (0, -260, _ctrl(1), 1)]
+    ring, late_writes = _two_entry_ring(v1)
     s1 = _status(1)
     swept = [2 + 2 * k for k in range(len(RELEASE_POINTS))]
     count = swept[-1] + 2
@@ -404,12 +410,7 @@ def meet_axi_stop_at_awvalid():
     rng = gen.rng_for('meet_axi_stop_at_awvalid/impairments')
     car = _fast_carrier()
     v1 = base.Vno(1, ring_base=0x10000000, ring_log2=4, ring_stride=3, plan_base=0, plan_cap=32, irq_mask=0)
-    ring = dataclasses.replace(v1, ring_log2=1)
-    ring_cfg = ring.ring_log2 | (ring.ring_stride << 8)
-    late_writes = [(0, -300, _ctrl(1), 0),
-                   (0, -280, base.vno_reg(1, base.RING_BASE), ring.ring_base),
-                   (0, -280, base.vno_reg(1, base.RING_CFG), ring_cfg),
-                   (0, -260, _ctrl(1), 1)]
+    ring, late_writes = _two_entry_ring(v1)
     for seq in range(2 * (len(STOP_POINTS) + 2)):
         n = _responses(ring, seq, info_bits=512)
         if n != 1:
