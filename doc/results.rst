@@ -2,8 +2,8 @@ Results
 =======
 
 Every figure below names the make target that measured it.
-The CI figures are of commit ``d93f0db`` (section CI run), whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
-The requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged in that CI run.
+The CI figures are of commit ``82672c7`` (section CI run), whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
+The throughput and isolation figures are of that CI run. The other requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged in that CI run.
 Between ``5837981`` and ``e2c8c7b`` (section CI time), trk fetches its estimate sums at the CORDIC output with every trk seed bit-exact, ldpc takes a min-sum offset per layer with the eight codes that keep offset 1 decoding as before (DR-57), and the random scenarios aim headers to force overruns after admission.
 Where this note says "the revision before", it means the revision before the one of commit ``5837981``.
 Synthesis, layout and the gate-level checks have their own note (Sign-off).
@@ -12,9 +12,9 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``d93f0db``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
-It was green in 2,114 s, or 35 minutes.
-The commits after ``d93f0db`` add the top-level scenario ``irq_drop_more_reasons`` and the det seeds ``read_overwritten`` and ``read_one_short`` (181 entries), and otherwise change documents, layout settings and the README table only.
+We ran it on a clean clone of commit ``82672c7``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
+It was green in about 2,460 s, or 41 minutes.
+The commits after ``82672c7`` change documents, layout settings and one set-up function of the model (the two-entry ring of ``meet_cons_at_prod`` and ``meet_axi_stop_at_awvalid``), whose model outputs for both scenarios we compared before and after and found identical.
 
 .. list-table::
    :header-rows: 1
@@ -25,24 +25,24 @@ The commits after ``d93f0db`` add the top-level scenario ``irq_drop_more_reasons
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros (38 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros, and ``sw/dbd_regs.h`` compiles and agrees with the register map of the model (40 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (21 s).
+     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (23 s).
    * - Tests
      - ``make test``
-     - All 178 entries of ``dv/tests.txt`` pass (123 unit and back-end runs with the ``meet_*`` benches, 51 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (1,550 s).
+     - All 192 entries of ``dv/tests.txt`` pass (130 unit and back-end runs with the ``meet_*`` benches, 58 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (1,905 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 99.0% of lines (8,094 of 8,179) and 98.3% of branches (3,855 of 3,923), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 22 of 22 unit checker cover points are hit (7 s).
+     - 99.0% of lines (8,104 of 8,187) and 98.3% of branches (3,862 of 3,927), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 23 of 23 unit checker cover points are hit (7 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass (286 s). The dispatch wait bound (2 VNOs), the record order (2 VNOs, 8 descriptors) and the codeword exit with its page counts (2 VNOs, 6 pages, 8 descriptors) are proved by k-induction, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (235 s). The dispatch wait bound (2 VNOs), the record order (2 VNOs, 8 descriptors) and the codeword exit with its page counts (2 VNOs, 6 pages, 8 descriptors) are proved by k-induction, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (212 s).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (232 s).
 
-On commit ``a7d84e1`` the same run beside three layout runs and the whole-block gate-level test was green in 2,635 s with 173 entries, on commit ``815d522`` beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
+On commit ``d93f0db`` the same run beside three layout runs was green in 2,114 s with 178 entries, on commit ``a7d84e1`` beside three layout runs and the whole-block gate-level test was green in 2,635 s with 173 entries, on commit ``815d522`` beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -60,13 +60,13 @@ The requirement targets are measured by ``make test``, except the decoding loss,
      - Measured
    * - Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop
      - ``make test`` (``top target_throughput``)
-     - 384 of 384 bursts give bit-exact records through the whole block, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB, 15 records failing their CRC as in the model, decoder load 27.9%.
+     - 384 of 384 bursts give bit-exact records through the whole block, no drop, 5.08 iterations on average at Es/N0 = 12.5 dB, 16 records failing their CRC as in the model, decoder load 27.8%.
    * -
      - ``make test`` (``backend throughput``)
      - 112 of 112 records bit-exact on the back-end harness, no drop, 5.73 iterations on average at Es/N0 = 11.0 dB (model 5.71), 542.6 decoder clocks per codeword, decoder load 29.3%.
    * - Isolation: A at the cap and over capacity, B loses nothing, every 160,000-clock window within 10% of the share
      - ``make test`` (``top target_isolation``)
-     - B lost nothing. Worst window share A 1.031, B 0.969 over 459 windows with both backlogged (3 disjoint). 134 A records at the cap, each bit-exact to the model. Decoder load 98.0%.
+     - B lost nothing. Worst window share A 1.031, B 0.969 over 457 windows with both backlogged (3 disjoint). 134 A records at the cap, each bit-exact to the model. Decoder load 98.0%.
    * -
      - ``make test`` (``top target_isolation_no_loss``)
      - B's 96 records all kept with every CRC passing beside A at 104% of the decoder. 224 A records at the cap, each bit-exact to the model.

@@ -75,17 +75,17 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on the shared eight-core machine beside three layout runs). The commits after it add the top-level scenario `irq_drop_more_reasons` and two det unit seeds, which bring `dv/tests.txt` to 181 entries with 52 top-level scenarios, and otherwise change documents and layout settings only. The target figures of `make test` were measured on `5837981`, and their scenarios pass unchanged in that CI run. The Results and Sign-off notes give the conditions and full tables.
+The CI rows and the target figures of `make test` are of `.ci/run` on a clean clone of commit `82672c7` (41 minutes on the shared eight-core machine beside three layout runs). The commits after it change documents, layout settings and one set-up function of the model, whose outputs for the two scenarios that use it were compared and are unchanged. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
-| Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros | `make lint` |
+| Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros, and the register header agrees with the model | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
-| Self-checking tests | all 178 entries of `dv/tests.txt` pass, 51 of them top-level scenarios, and no tool warning without a waiver | `make test` |
-| 90% of lines and branches, test plan cover points | 99.0% of lines, 98.3% of branches, 24 of 24 cover points, 22 of 22 checker cover points | `make coverage` |
+| Self-checking tests | all 192 entries of `dv/tests.txt` pass, 58 of them top-level scenarios, and no tool warning without a waiver | `make test` |
+| 90% of lines and branches, test plan cover points | 99.0% of lines, 98.3% of branches, 24 of 24 cover points, 23 of 23 checker cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
-| Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.09 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
+| Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.08 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
 | Isolation: B loses nothing, every 160,000-clock window within 10% | B lost nothing, worst window share A 1.031, B 0.969 | `make test` (`target_isolation`) |
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
@@ -184,7 +184,7 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Test gap: in the random scenarios a carrier enabled again carries no slot for the rest of the phase, because their enable writes are not aimed at a strobe, so the model does not know when the new epoch starts.
 - Test gap: `acq_overrun_crowd` and `acq_overrun_edge` predict which windows overrun from bounds on det's acquisition engine (0.75 to 1.5 times the specified clocks of a window, a span read within 640 clocks), because the specification gives those clocks only approximately.
 - Test gap: the overwritten check of a burst's symbol reads is not tested at its edge on a later Collect read or at the top level, because nothing that the det bench drives holds Collect behind the stream, and at the top level the read clocks depend on timing that the specification leaves free.
-- Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 15 of them too (`make test`).
+- Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 16 of them too (`make test`).
 - Test gap: the interrupt sweeps rest on the specified one-clock delay from status to line, because they take the set clock from the `irq` port.
 - Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because only their clock is fixed by the stimulus (`irq_drop_sweep`), so `irq_drop_reasons` and `irq_drop_more_reasons` aim no write at the set clock.
 - Test gap: 'overrun', 'plan conflict', 'carrier disabled' and 'flushed' drops are checked under a mask of DROP only, and the last three in one way each (`irq_drop_more_reasons`).
@@ -196,4 +196,4 @@ The CI rows are of `.ci/run` on a clean clone of commit `d93f0db` (35 minutes on
 - Lint: dmp, sch, det_taps, det_sym, trk_est, trk_wr and trk_rd_sched share one loop index between always blocks, which `make synth` reports as multiply driven and `syn/flow_waivers.txt` waives, because giving each block its own index would make their layout runs stale (hdr, out, det_ctx and trk_rot now have one index per block).
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +1.03 ns of setup (`make synth`).
-- CI time: `.ci/run` took 33 minutes on the shared eight-core machine (`815d522`), but 70 minutes held to two cores with 148 entries (`e2c8c7b`) against the half-hour aim, because `make test` runs its top-level scenarios (43 at `815d522`, 52 now) at about 80 CPU seconds each.
+- CI time: `.ci/run` took 41 minutes on the shared eight-core machine beside three layout runs (`82672c7`), and 70 minutes held to two cores with 148 entries (`e2c8c7b`), against the half-hour aim, because `make test` runs 58 top-level scenarios of about 80 CPU seconds each.
