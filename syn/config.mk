@@ -172,6 +172,17 @@ export HOLD_HOOK_MARGIN = $(or $(HOLD_HOOK_MARGIN_$(UNIT)),0.35)
 export HOLD_HOOK_MACRO_UNCERTAINTY = $(HOLD_MACRO_UNCERTAINTY_$(UNIT))
 export HOLD_HOOK_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(if $(filter $(UNIT),$(HOLD_HOOK_UNITS)),$(SRC_ROOT)/syn/hold_repair.tcl)
+
+# det_buf missed hold after detailed routing on its sample buffer macro inputs, which had +0.20 ns
+# or more on the global-route wires, because that estimate puts the register clock tree later,
+# against the macro tree, than the routed wires do. It repairs once more on the global-route wires
+# with 0.6 ns of extra hold uncertainty at the macro clock pins (syn/hold_repair_grt.tcl) and meets
+# hold. The same step at 0.45 ns left sch at -0.09 ns and out at -0.16 ns, because on their worst
+# macro inputs the estimate was off by more, so they keep the settings of their earlier runs.
+HOLD_GRT_UNITS = det_buf
+HOLD_GRT_UNCERTAINTY_det_buf = 0.6
+export HOLD_GRT_MACRO_UNCERTAINTY = $(HOLD_GRT_UNCERTAINTY_$(UNIT))
+export POST_GLOBAL_ROUTE_TCL = $(if $(filter $(UNIT),$(HOLD_GRT_UNITS)),$(SRC_ROOT)/syn/hold_repair_grt.tcl)
 export TNS_END_PERCENT = 100
 
 # FLOORPLAN AND ROUTING

@@ -128,6 +128,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
 | det_samp | full | 25387 | 0.399 | 0 | 0 | 0.097 | 0.486 | 1.236 | 0.166 |
+| det_buf | full | 19543 | 0.329 | 0 | 0 | 0.426 | 0.267 | 5.457 | 0.128 |
 | det_interp | DET_POINTS=1 | 17890 | 0.208 | 0 | 0 | 1.619 | 0.297 | 5.779 | 0.186 |
 | det_acq | full | 39353 | 0.578 | 0 | 0 | 0.919 | 0.337 | 1.591 | 0.115 |
 | det_metric | full | 20270 | 0.235 | 0 | 0 | 5.128 | 0.284 | 7.163 | 0.138 |
