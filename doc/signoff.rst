@@ -252,7 +252,10 @@ Runs of this revision:
 
 * det_acq meets every check (+0.92 ns of slow setup, +0.34 ns of slow hold). Its run was resumed from global routing after the session before ended in detailed routing. The router took 29,981 violations after the first iteration down to 14,844 after the third, 1,282 after the fourth and none after the sixth, and then repaired 47 antenna violations in two more passes.
 
-The marker fix of this revision (a strobe in the first clock of a carrier enable leaves its marker entry missed, DR-61) changed ``dbd_det_buf`` after the det_buf runs above, and the short-disable fix (DR-62) changed ``dbd_det_ctx`` after the det_ctx run, so their figures are of the revision before and their rows are left out of the README table.
+* det_buf, run again after the marker fix (DR-61) with one more hold repair after global routing (section Hold hook), meets every check: +0.43 ns of slow setup and +0.27 ns (slow) and +0.13 ns (fast) of hold.
+* sch and out, resumed from the clock-tree results of their runs above with the same repair after global routing at 0.45 ns, still miss hold on macro data inputs, sch by 0.09 ns and out by 0.16 ns at the slow corner, so their earlier runs stand.
+
+The short-disable fix (DR-62) changed ``dbd_det_ctx`` after the det_ctx run above, so its figures are of the revision before and its row is left out of the README table. Its new run did not finish within the session.
 
 Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 
@@ -271,6 +274,10 @@ For sch the hook keeps the flow's 0.2 ns margin and sets a hold uncertainty of 0
 The hook added 785 buffers, and the metadata macros then met hold, but one data input of an LLR buffer macro missed by 0.08 ns at the slow corner.
 That input is driven straight from a flop with no hold buffer, because at the clock tree its slack was +0.94 ns: the estimate put its launch clock at 4.0 ns and the macro clock at 2.53 ns, where the routed wires give 1.90 ns and 1.38 ns.
 The error grows with the depth of the register tree, so 0.5 ns does not cover every macro input. A wider uncertainty reaches the macro address inputs too, whose setup is short, and on det_buf 1.5 ns turned the hold miss into a setup miss. We have not tried a hold repair on the routed wires, for which the stock flow has no step, or a clock tree without a separate macro branch.
+
+A unit of ``HOLD_GRT_UNITS`` runs ``syn/hold_repair_grt.tcl`` (``POST_GLOBAL_ROUTE_TCL``) after the flow's own repairs on the global-route wires. It repairs hold once more to the flow's margin, under ``HOLD_GRT_UNCERTAINTY_<unit>`` of extra hold uncertainty at the macro clock pins, with the same buffer limit as the clock-tree hook, and then legalizes and routes the changed nets incrementally.
+det_buf at 0.6 ns added 211 hold buffers and meets hold after detailed routing.
+sch and out at 0.45 ns added 70 and 21 and still missed by 0.09 and 0.16 ns, because the global-route estimate of their worst macro inputs was off by more than the uncertainty plus the margin (on out, the earlier run's worst input at global routing had +0.13 ns and the worst after detailed routing, another input of the same macros, -0.15 ns).
 
 Gate-level checks
 =================
