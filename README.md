@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before two det fixes of this session's review (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, 35 meet every check on this revision's sources, sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after four and three attempts, and det_ctx, which a det fix changed, has no finished run of it (Known issues).
+This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before two det fixes of this session's review (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption. They hold one possible stall of a carrier, found by review and not yet run: a carrier disable of a few clocks in the last clocks of a window's acquisition (Known issues). Of the 38 runs of `LAYOUT_UNITS`, 35 meet every check on this revision's sources, sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after four and three attempts, and det_ctx, which a det fix changed, has no finished run of it (Known issues).
 
 ## Features
 
@@ -162,7 +162,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 - Layout: det_ctx has no finished run of this revision's sources (`make pnr`), because the short-disable fix (DR-62) changed it after its run, which met every check, and its new run did not finish within the session; its row is left out of the table.
 - Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, best of three runs on these sources: overflow at 40 um halos, this figure at 120 um, and -0.16 ns with one more repair after global routing), the clock-tree estimate error of sch, which the global-route estimate has too.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
-- Review (not yet run): det, a carrier disable of a few clocks that ends while the acquisition engine finishes a window after its last read (about 20 to 30 clocks) still writes the detection into the burst slot and sets E(c) from old-epoch counts, so the carrier's later windows end as 'plan conflict' until the new epoch passes that point, because the engine tests the enable only during its reads and the specification covers only that case.
+- Review (not yet run): det, a carrier disable of a few clocks that ends while the acquisition engine finishes a window after its last read (about 20 to 30 clocks) still writes the detection into the burst slot, where the burst then waits in Collect for old-epoch samples, and sets E(c) from old-epoch counts, so the carrier stalls and its later windows end as 'plan conflict' until the new epoch passes that point or the carrier is disabled again, because the engine tests the enable only during its reads and the specification covers only that case.
 - Review (not yet run): det, L0 and UWSEL of CAR_CTRL are read live by a burst after its PRE run starts, so a rewrite while the carrier is disabled and a burst is past its PRE run changes that burst's header length and UW tags, because the context keeps no copy of them; software that writes CAR_CTRL only with the carrier's current L0 and UWSEL is not affected.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
