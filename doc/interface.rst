@@ -466,6 +466,10 @@ A row below names a write "in the clock" of an event when the event falls in tha
      - the window is dropped once, as 'carrier disabled'
    * - carrier enable in the clock a window of the carrier reaches det
      - the window is dropped as 'carrier disabled'
+   * - carrier enable whose write has its first access clock in the clock of a superframe strobe at the port
+     - the ddc takes the strobe's sample with the carrier still disabled, so the carrier's windows of that superframe leave as 'carrier disabled', and it carries bursts from the next superframe
+   * - carrier disable of any length, even one clock, while a burst of the carrier waits in the burst slot or in its estimate, header or admission wait
+     - the burst in the slot is dropped as 'carrier disabled' when it starts, and a burst past its PRE run ends with END ABORT when it reaches its payload, before it reads a payload sample
    * - carrier disable in the clock det picks a buffer refill for a burst of the carrier, which is the clock before the refill request first shows at the sample buffer (Datapath, section Scheduling)
      - the refill is answered as overwritten, so the burst ends as 'carrier disabled' before its preamble is read and with END ABORT in its payload, and the next enable starts a carrier that can run bursts
 
