@@ -627,6 +627,12 @@ The unit benches and seeds above reach every row but the overrun abort.
    * - carrier disable at the pick of a buffer refill
      - random scenarios (END ABORT in 2 of 3 disables)
      - near
+   * - carrier enable in the clock of a strobe
+     - ``carrier_enable_at_strobe`` (enables at P - 1, P and P + 1)
+     - yes
+   * - carrier disable of one clock under a waiting burst
+     - none, the det unit seeds ``short_disable_slot`` and ``short_disable_header`` place it
+     - no
 
 The scenarios ``meet_cons_at_prod``, ``meet_disable_at_release`` and ``meet_restart_at_error`` (``dv/model/dbd_model/scen_meet.py``) place the write with the sweep operations of the interrupt scenarios, on held write responses of a 16 Msym/s carrier.
 The sweep finds the clock S in which RECORD or BUS_ERROR sets from the ``irq`` port and aims the write's first access clock C at S + j.
