@@ -255,7 +255,7 @@ Runs of this revision:
 * det_buf, run again after the marker fix (DR-61) with one more hold repair after global routing (section Hold hook), meets every check: +0.43 ns of slow setup and +0.27 ns (slow) and +0.13 ns (fast) of hold.
 * sch and out, resumed from the clock-tree results of their runs above with the same repair after global routing at 0.45 ns, still miss hold on macro data inputs, sch by 0.09 ns and out by 0.16 ns at the slow corner, so their earlier runs stand.
 
-The short-disable fix (DR-62) changed ``dbd_det_ctx`` after the det_ctx run above, so its figures are of the revision before and its row is left out of the README table. Its new run did not finish within the session.
+* det_ctx, run again after the short-disable fix (DR-62), meets every check (+1.11 ns of slow setup, +0.29 ns of slow hold).
 
 Every detailed route starts from thousands of Metal2 spacing and short violations in its first iteration and clears them in four to six iterations.
 

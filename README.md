@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before two det fixes of this session's review (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption. They hold one possible stall of a carrier, found by review and not yet run: a carrier disable of a few clocks in the last clocks of a window's acquisition (Known issues). Of the 38 runs of `LAYOUT_UNITS`, 35 meet every check on this revision's sources, sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after four and three attempts, and det_ctx, which a det fix changed, has no finished run of it (Known issues).
+This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before two det fixes of this session's review (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption. They hold one possible stall of a carrier, found by review and not yet run: a carrier disable of a few clocks in the last clocks of a window's acquisition (Known issues). Of the 38 runs of `LAYOUT_UNITS`, 36 meet every check on this revision's sources, and sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after four and three attempts (Known issues).
 
 ## Features
 
@@ -91,7 +91,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells (`8e9996a`) | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 35 of the 38 runs of `LAYOUT_UNITS` (Layout); sch and out miss hold on SRAM macro data inputs, and det_ctx has no finished run of this revision | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | met by 36 of the 38 runs of `LAYOUT_UNITS` (Layout); sch and out miss hold on SRAM macro data inputs | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of `8e9996a` without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of `8e9996a` without buffers | `make gl_test GL_BUFFERS=0` |
 
@@ -112,7 +112,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_acq, det_buf, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_ctx, det_acq, det_buf, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
@@ -124,6 +124,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | mf_rrc | NCAR=2 MF_RRC_TAPS=9 | 28016 | 0.371 | 0 | 0 | 3.381 | 0.293 | 6.750 | 0.161 |
 | mf_ctl | full | 42840 | 0.877 | 0 | 0 | 2.368 | 0.385 | 3.856 | 0.188 |
 | det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
+| det_ctx | full | 19667 | 0.352 | 0 | 0 | 1.109 | 0.289 | 5.569 | 0.154 |
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
@@ -159,7 +160,6 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of four runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns, and -0.09 ns with one more repair after global routing), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
-- Layout: det_ctx has no finished run of this revision's sources (`make pnr`), because the short-disable fix (DR-62) changed it after its run, which met every check, and its new run did not finish within the session; its row is left out of the table.
 - Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, best of three runs on these sources: overflow at 40 um halos, this figure at 120 um, and -0.16 ns with one more repair after global routing), the clock-tree estimate error of sch, which the global-route estimate has too.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Review (not yet run): det, a carrier disable of a few clocks that ends while the acquisition engine finishes a window after its last read (about 20 to 30 clocks) still writes the detection into the burst slot, where the burst then waits in Collect for old-epoch samples, and sets E(c) from old-epoch counts, so the carrier stalls and its later windows end as 'plan conflict' until the new epoch passes that point or the carrier is disabled again, because the engine tests the enable only during its reads and the specification covers only that case.
