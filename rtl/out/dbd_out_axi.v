@@ -193,7 +193,7 @@ module dbd_out_axi (
     if (!rst_n) begin
       m_axi_bready <= 1'b0;
       bursts_open  <= 8'd0;
-      axi_idle     <= 1'b0;
+      axi_idle     <= 1'b1;
     end else begin
       m_axi_bready <= 1'b1;
       bursts_open <= bursts_open + {7'd0, awq_push} - {7'd0, resp_valid};
