@@ -116,11 +116,11 @@ All inputs are sampled on the rising edge of ``clk`` and all outputs are driven 
 Reset
 -----
 
-There is one reset domain. While ``rst_n`` is low, and for two clocks after it rises, ``pready`` is low, every AXI valid and ``bready`` are low and ADC samples are ignored.
+There is one reset domain. While ``rst_n`` is low, and for two clocks after it rises, ``pready`` is low, every AXI valid is low and ADC samples are ignored.
 Reset clears all control state: every carrier, VNO and MODCOD entry is disabled, every plan region is empty, every code directory entry is invalid and every counter is zero.
 After reset every register of region 0 reads 0, except ``ID``, ``STATUS`` (AXI_IDLE is set) and the ``VNO_STATUS`` of every VNO (DRAINED is set).
 RAM contents (plan, UW table, matrix, buffers) are undefined after reset until software writes them.
-Counting clock 1 as the first clock with ``rst_n`` high, ``pready`` can rise from clock 3.
+Counting clock 1 as the first clock with ``rst_n`` high, ``pready`` can rise from clock 3, and ``bready`` is low through clock 3 and high from clock 4.
 An APB access whose access phase starts in clock 3 or later (setup phase in clock 2 or later) completes as at any other time, so a region 0 register answers in the second clock of the access phase, a write takes effect and a read returns the register.
 An access whose setup phase is in clock 1 waits in its access phase until ``pready`` rises.
 
@@ -130,6 +130,7 @@ APB register map
 ----------------
 
 ``paddr[19:16]`` selects a region. Accesses to an unused region or offset, writes to a read-only register, and writes with a partial ``pstrb`` end with PSLVERR and change nothing.
+Bits that a register does not list read 0 and are ignored on write.
 Registers in region 0 answer in the second clock of the access phase. Table regions answer within 64 clocks.
 
 .. list-table:: Regions
@@ -276,7 +277,7 @@ VNO v has its registers at 0x400 + 0x40 v.
    * - 0x18
      - ``RING_BASE``
      - RW
-     - byte address, bits 5:0 ignored
+     - byte address, bits 5:0 ignored, read 0
    * - 0x1C
      - ``RING_CFG``
      - RW
@@ -384,6 +385,8 @@ The last 16 information bits are the CRC.
      -
      - zero
 
+Bits that the table does not list are zero.
+
 AXI4 writes
 -----------
 
@@ -439,7 +442,7 @@ A row below names a write "in the clock" of an event when the event falls in tha
    * - RESTART of a halted VNO in the clock of, or before, an error response to a later record in flight
      - the restart is kept, and HALTED clears once that record is released as 'bus error'
    * - RESTART in the clock of the error response that halts the ring
-     - no effect, because the ring was not yet halted, so HALTED stays set until the next RESTART
+     - no effect, because the ring was not yet halted, so HALTED stays set until the next RESTART. HALTED is set from the next clock, so a RESTART in any later clock is taken
    * - VNO disable in the clock a record is released
      - the record is released as usual (``RING_PROD`` advances, 'record written'), and no new entry is reserved
    * - VNO disable in the clock of an error response

@@ -91,6 +91,12 @@ The centre tap is 32768, and the taps at distance 2m - 1 from the centre are a_m
 The coefficients sum to 65536, so the DC gain is exactly 1.
 The passband is flat to 0.0014 up to 0.169 of the stage input rate, and the stopband from 0.331 of the input rate is at least 57 dB down, which covers a carrier at 2 samples per symbol with roll-off 0.35 at the last stage.
 
+The Farrow resampler behind the down-converter has no anti-alias filter, so anything that the last stage passes beside a carrier's own band can fold into it.
+Two carriers a and b are therefore supported only when their centres lie at least ``0.662 F_a + 0.675 R_b`` apart, and at least ``0.662 F_b + 0.675 R_a``, where ``F = 80 MHz / 2^D`` is a carrier's down-converter output rate and R its symbol rate.
+The neighbour's band then lies wholly in the stopband of the carrier's last stage (0.331 of its input rate ``2 F``), and ``0.675 R`` is half the occupied band at roll-off 0.35.
+The spacing holds between the centres as offset by the terminals' frequency errors.
+Two carriers of 10 Msym/s at D = 2 (F = 20 MHz), for example, need centres 20 MHz apart.
+
 Stage s takes the sequence u_s(n) (stage 1 takes the mixer output) and produces u_(s+1)(k), computed once u_s(2k + 1) has arrived:
 
   acc = 32768 u_s(2k - 8) + sum over m = 1 .. 5 of a_m (u_s(2k - 8 + 2m - 1) + u_s(2k - 8 - 2m + 1))

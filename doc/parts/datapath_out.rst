@@ -96,7 +96,7 @@ With every read granted at once a word can be used four clocks after its request
 The data FIFO holds 32 beats, and a burst is built only while it holds at most 15, so the whole burst fits.
 A burst's beats are all in the FIFO before its address is queued, and the FIFO starts a burst on the W channel only when the burst is complete in it.
 Data beats leave in the order of the addresses, so ``wvalid`` has no gap inside a burst once it has started, even when a payload read waits for the buffer port.
-``m_axi_bready`` is high in every clock outside reset. ``m_axi_awcache`` is 4'b0010 and every write strobe is set.
+``m_axi_bready`` is high from clock 4 after reset on. ``m_axi_awcache`` is 4'b0010 and every write strobe is set.
 
 Responses and errors
 ~~~~~~~~~~~~~~~~~~~~

@@ -170,7 +170,7 @@ The LLR scale follows the same estimator as the reported value, so that the LLRs
 The burst estimate adds every pilot block whose SEG unit the reader has taken (``Q``, ``P``, ``n`` and ``k`` grow by the block's ``mag^2 >> 2``, ``E``, 4 and 1), and its ``esno`` goes out on ``trk_bend_esno``.
 It forms no gain.
 A burst that ends before its 32nd HDR symbol has no estimate and reports ``esno = -32768``.
-The LLR scale is 0 to 65535 only, so an estimate above 27 dB saturates it.
+The LLR scale is 0 to 65535 only, so an estimate above 21 dB saturates it.
 
 Accuracy of the burst estimate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

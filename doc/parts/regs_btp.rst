@@ -45,7 +45,7 @@ Every access is answered within 3 clocks of ``cfg_btp_valid``.
      - RW
      - [10:0] valid entries in bank 1
 
-Entry e ranges over 0 to 2047 and v over 0 to 7. Reserved bits read 0.
+Entry e ranges over 0 to 2047 and v over 0 to 7. Reserved bits of the plan registers read 0. Bits 63:51 of an entry read as written.
 
 Plan entry
 ~~~~~~~~~~
