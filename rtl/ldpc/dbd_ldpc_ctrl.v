@@ -279,8 +279,12 @@ module dbd_ldpc_ctrl (
   wire wb_done_word = (wb_slot == LDPC_WB_COLS[SLOT_W-1:0] - 1'b1) | wb_last_col;
   wire wb_more = (state == ST_WRITE) & (wb_next < kcols);
 
-  // A read that completes a word waits until the previous word is granted.
-  assign wb_re   = wb_more & (~wb_done_word | ~ldpc_wr_req | sch_ldpc_wgnt);
+  // A read that completes a word loads the write registers in the next clock, so it goes only
+  // when the request will be low then. A completed word still in the read pipeline raises the
+  // request a clock late and holds the read too, whatever the grant.
+  wire wb_wr_free = ~(rd_valid & rd_done) & (~ldpc_wr_req | sch_ldpc_wgnt);
+
+  assign wb_re   = wb_more & (~wb_done_word | wb_wr_free);
   assign wb_col  = wb_next;
   assign wb_bank = out_bank;
 
