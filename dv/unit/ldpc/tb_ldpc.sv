@@ -264,6 +264,10 @@ module tb_ldpc;
   int fetch_empty = 0;  // clocks in which the issue waited for the matrix prefetch
   bit [DBD_CW_WORD_W-1:0] rd_pipe_word[3];
   bit rd_pipe_valid[3];
+  bit hold_first_write = 1'b0;  // no write grant in the first clock of a request
+  bit wr_req_before = 1'b0;
+  bit wgnt_before = 1'b0;
+  int first_writes_held = 0;
 
   always @(negedge clk) begin
     // the scheduler side is reset with the decoder
@@ -271,6 +275,8 @@ module tb_ldpc;
       rd_pipe_valid[0] = 1'b0;
       rd_pipe_valid[1] = 1'b0;
       rd_pipe_valid[2] = 1'b0;
+      wr_req_before = 1'b0;
+      wgnt_before = 1'b0;
     end
     // read data three clocks after the grant
     sch_ldpc_rvalid = rd_pipe_valid[2];
@@ -284,6 +290,12 @@ module tb_ldpc;
     rd_pipe_word[0] = ldpc_rd_word;
     if (ldpc_rd_req && !sch_ldpc_rgnt) held_clocks++;
     sch_ldpc_wgnt = ldpc_wr_req && ($urandom_range(99) < grant_pct);
+    if (hold_first_write && ldpc_wr_req && (!wr_req_before || wgnt_before)) begin
+      sch_ldpc_wgnt = 1'b0;
+      first_writes_held++;
+    end
+    wr_req_before = ldpc_wr_req;
+    wgnt_before = sch_ldpc_wgnt;
     if (ldpc_wr_req && !sch_ldpc_wgnt) held_clocks++;
     if (ldpc_wr_req && sch_ldpc_wgnt) begin
       if (ldpc_wr_word >= DBD_PAGE_WORDS) begin
@@ -327,6 +339,7 @@ module tb_ldpc;
   int early_cases = 0;
   int stall_code_stalls = 0;
   int matrix_reads = 1;  // matrix reads in each decode that meets configuration accesses
+  int single_column_cases = 0;  // cases whose last write-back word holds one column
 
   task automatic run_case(input int number, input int code, input int cap, input int iters,
                           input int synd, input int crc, input bit cfg_during);
@@ -398,11 +411,12 @@ module tb_ldpc;
            bound
            ));
     end
-    if (grant_pct == 100 && !cfg_during && iters == eff_cap) begin
+    if (grant_pct == 100 && !hold_first_write && !cfg_during && iters == eff_cap) begin
       expect_eq(done_clocks, code_overhead[code] + eff_cap * code_clocks[code], $sformatf(
                 "case %0d clocks at the cap", number));
     end
     if (code >= 10) stall_code_stalls += raw_stalls - stalls_before;
+    if (code_kcols[code] % 6 == 1) single_column_cases++;
     if (iters == eff_cap) cap_cases++;
     else early_cases++;
     case_count++;
@@ -554,6 +568,7 @@ module tb_ldpc;
     if (!$value$plusargs("vectors=%s", vec_dir)) vec_dir = ".";
     // back-to-back matrix reads take the port often enough to empty the prefetch queue
     if ($value$plusargs("matrix_reads=%d", matrix_reads) && matrix_reads < 1) fail("+matrix_reads below 1");
+    hold_first_write = $test$plusargs("hold_first_write");
     read_codes();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -566,6 +581,8 @@ module tb_ldpc;
     if (case_count == 0) fail("no cases run");
     if (code_present[10] && stall_code_stalls == 0) fail("the stall code never stalled");
     if (matrix_reads > 1 && fetch_empty == 0) fail("the matrix prefetch never ran empty during a decode");
+    if (hold_first_write && (first_writes_held == 0 || single_column_cases == 0))
+      fail("no write grant held in the first clock of a single-column word case");
     $display("cases %0d (%0d at the cap, %0d early), checks %0d, read-after-write stall clocks %0d, prefetch empty %0d",
              case_count, cap_cases, early_cases, checks, raw_stalls, fetch_empty);
     if (errors == 0) $display("PASS ldpc");

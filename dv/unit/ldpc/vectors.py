@@ -11,6 +11,7 @@ from dbd_model import codes, crc, dmp, encoder, gen, ldpc  # noqa: E402
 STALL_ENTRY = 10
 SINGLE_ENTRY = 11
 THREE_EDGE_ENTRY = 12
+SINGLE_COLUMN_ENTRIES = (12, 13, 14, 15)
 RING_16APSK = 96          # ring ratio 3.0 in Q3.5
 
 
@@ -120,6 +121,39 @@ def layer_stalls(code):
     return ldpc.clocks_per_iteration(code) - code.edges, waits
 
 
+def single_column_code(rng):
+    """24 columns, 11 layers and 13 information columns, so the last write-back word holds one column.
+    The parity columns form a staircase, every information column sits in three layers, and shifts, offsets,
+    base and directory entry are random."""
+    layer_count = 11
+    kcols = 13
+    layers = [[] for _ in range(layer_count)]
+    for column in range(kcols):
+        for layer in rng.choice(layer_count, 3, replace=False):
+            layers[layer].append((column, int(rng.integers(0, codes.Z))))
+    for layer in range(layer_count):
+        if layer:
+            layers[layer].append((kcols + layer - 1, int(rng.integers(0, codes.Z))))
+        layers[layer].append((kcols + layer, int(rng.integers(0, codes.Z))))
+        layers[layer] = [layers[layer][i] for i in rng.permutation(len(layers[layer]))]
+    betas = [int(rng.integers(codes.BETA_MIN, codes.BETA_MAX + 1)) for _ in range(layer_count)]
+    edges = sum(len(layer) for layer in layers)
+    base = int(rng.integers(2000, 3000 - edges))
+    entry = int(rng.choice(SINGLE_COLUMN_ENTRIES))
+    return codes.Code(entry, 'n1536_single_column', 24, kcols, layers, base, betas)
+
+
+def single_column_cases(rng, code):
+    cases = []
+    for esno_db, cap in ((9.0, 20), (7.0, 20), (5.0, 20), (4.0, 20), (3.0, 8), (2.0, 3), (6.0, 0), (6.0, 1)):
+        cases.append((code.index, cap, channel_case(rng, code, 0, esno_db)))
+    for _ in range(4):
+        cases.append((code.index, int(rng.integers(0, 30)), channel_case(rng, code, int(rng.integers(0, 3)),
+                                                                         rng.uniform(3.0, 9.0))))
+    cases.append((code.index, 5, rng.integers(-32, 32, code.N)))
+    return cases
+
+
 # CASES
 
 def info_with_crc(rng, k):
@@ -214,6 +248,12 @@ def write(seed_name, out):
             raise RuntimeError('no replay of the three-edge code meets a first read')
         code_dict[THREE_EDGE_ENTRY] = three
         cases += three_edge_cases(rng, three)
+    if seed_name == 'single_column_word':
+        single = single_column_code(rng)
+        code_dict[single.index] = single
+        cases += single_column_cases(rng, single)
+        order = rng.permutation(len(cases))
+        cases = [cases[i] for i in order]
     codes.write(code_dict, os.path.join(out, 'codes.txt'), '# written by dv/unit/ldpc/vectors.py')
 
     lines = ['# ldpc cases, seed %s' % seed_name]
