@@ -153,7 +153,8 @@ With every LLR buffer request granted at once and no configuration access to the
 * the load requests words 0 to C - 1 on consecutive clocks from the clock after the dispatch, writes each word into the posterior RAM in the clock its read data arrives, and the first read follows C + 4 clocks after the dispatch,
 * pass p starts with the clock after the last read of pass p - 1, when its first column allows,
 * the stop decision is taken three clocks after the last read of the final pass,
-* the write-back reads one information column per clock from the clock after the decision, and the last write is granted C_K + 2 clocks after the decision.
+* the write-back reads one information column per clock from the clock after the decision, and the last write is granted C_K + 2 clocks after the decision,
+* when the last word holds a single column (C_K mod 6 = 1), the read of that column waits for the grant of the word before, and the last write is granted C_K + 3 clocks after the decision.
 
 ``scripts/gen_codes.py`` models this timing to order the edges and compute C(v) and A(v).
 
