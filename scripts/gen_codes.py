@@ -205,6 +205,8 @@ def decode_clocks(layer_list, cols, kcols, iterations, cap):
     _, last_read = simulate(layer_list, passes, update, start=first)
     decision = last_read + DECISION_LATENCY
     last_grant = decision + WRITEBACK_LATENCY + kcols - 1
+    if kcols % 6 == 1:
+        last_grant += 1  # a one-column last word waits for the grant of the word before
     return last_grant + 1
 
 

@@ -18,6 +18,7 @@ REPLAY_WRITE = 2
 DECISION_DELAY = 3
 LOAD_DELAY = 4
 WRITEBACK_LAST = 2
+WRITEBACK_WORD_COLS = 6
 
 
 @dataclass
@@ -213,6 +214,9 @@ def decode_clocks(code, iterations, cap):
         reads = _issue_clocks(code, passes, update, first_read)
         decision = reads[-1][-1] + DECISION_DELAY
         last_grant = decision + code.kcols + WRITEBACK_LAST
+        # a last word of one column is read only once the word before it is granted
+        if code.kcols % WRITEBACK_WORD_COLS == 1:
+            last_grant += 1
         _clock_cache[key] = min(last_grant + 1, CLOCKS_MAX)
     return _clock_cache[key]
 
