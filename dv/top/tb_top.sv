@@ -227,6 +227,23 @@ module tb_top;
     if (id !== 32'h4442_4d01) fail($sformatf("ID register %h", id));
   endtask
 
+  // A scenario may aim one read after power-on at a clock (power_on.txt: clock, address, value, mask), and
+  // otherwise ID is read with its setup phase in clock 1.
+  task automatic power_on_access();
+    int fd;
+    string line;
+    int unsigned at, a, d, m;
+    fd = $fopen({vectors, "/power_on.txt"}, "r");
+    if (fd == 0) begin
+      read_id();
+      return;
+    end
+    if (!$fgets(line, fd)) fail("power_on.txt holds no access");
+    else if (line_fields("power_on.txt", 1, line, $sscanf(line, "%h %h %h %h", at, a, d, m), "%h %h %h %h"))
+      reset_access(1'b0, at, a[19:0], d, m);
+    $fclose(fd);
+  endtask
+
   // TIME BASE
   // A scenario that starts the time base elsewhere than zero gives the first line's timestamp.
   task automatic load_time_base();
@@ -1824,7 +1841,7 @@ module tb_top;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    read_id();
+    power_on_access();
     load_time_base();
 
     fork

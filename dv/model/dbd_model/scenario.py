@@ -158,6 +158,7 @@ class Scenario:
     #                                                      next word lost)
     strobe_writes: list = field(default_factory=list)  # (phase, superframe, plan writes, j, before, script lines)
     strobe_enables: list = field(default_factory=list)  # (phase, superframe, carrier, j) of CAR_CTRL enables at P + j
+    power_on_read: tuple = None       # (clock, address, value) of a read aimed after the power-on reset
 
 
 def uw_words(table):
@@ -1454,6 +1455,9 @@ def write_files(sc, out, adc_i, adc_q, valid, strobe, script, back):
         for v in sc.vnos:
             for first, base, log2, stride in back.rings[v.index]:
                 handle.write('%x %x %x %x %x\n' % (v.index, base, log2, stride, first))
+    if sc.power_on_read:
+        with open(os.path.join(out, 'power_on.txt'), 'w') as handle:
+            handle.write('%x %05x %08x ffffffff\n' % sc.power_on_read)
     if sc.first_timestamp:
         with open(os.path.join(out, 'timestamp.txt'), 'w') as handle:
             handle.write('%012x\n' % ((FIRST_TIMESTAMP + sc.first_timestamp) % TIME_MODULO))
@@ -1730,6 +1734,8 @@ from . import scen_overrun  # noqa: E402
 SCENARIOS.update(scen_overrun.SCENARIOS)
 from . import scen_meet  # noqa: E402
 SCENARIOS.update(scen_meet.SCENARIOS)
+from . import scen_reset  # noqa: E402
+SCENARIOS.update(scen_reset.SCENARIOS)
 
 
 def write_stages(out, back):
