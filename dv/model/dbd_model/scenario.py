@@ -158,6 +158,7 @@ class Scenario:
     #                                                      next word lost)
     strobe_writes: list = field(default_factory=list)  # (phase, superframe, plan writes, j, before, script lines)
     strobe_enables: list = field(default_factory=list)  # (phase, superframe, carrier, j) of CAR_CTRL enables at P + j
+    loaded_codes: list = field(default_factory=list)   # codes beside the default ones, written like them
     power_on_read: tuple = None       # (clock, address, value) of a read aimed after the power-on reset
 
 
@@ -1284,6 +1285,7 @@ def plan_clocks(sc, phase, first_valid):
 def run(sc, out):
     rng = gen.rng_for('scenario/' + (sc.stimulus or sc.name))
     code_table = codes.load()
+    code_table.update((code.index, code) for code in sc.loaded_codes)
     uw_table = gen.uw_table('uw_table')
     script = Script()
     script.axi_ready(sc.axi_ready)
@@ -1734,6 +1736,8 @@ from . import scen_overrun  # noqa: E402
 SCENARIOS.update(scen_overrun.SCENARIOS)
 from . import scen_meet  # noqa: E402
 SCENARIOS.update(scen_meet.SCENARIOS)
+from . import scen_writeback  # noqa: E402
+SCENARIOS.update(scen_writeback.SCENARIOS)
 from . import scen_reset  # noqa: E402
 SCENARIOS.update(scen_reset.SCENARIOS)
 
