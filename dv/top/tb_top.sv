@@ -1000,6 +1000,18 @@ module tb_top;
           checks++;
           if ((rdata & m) !== (d & m)) fail($sformatf("APB read %h = %h, expected %h under %h", a, rdata, d, m));
         end
+        "RSUM": begin
+          // two registers read one after the other, checked by their sum
+          int unsigned b;
+          logic [31:0] second;
+          parsed = $sscanf(line, "%s %h %h %h", op, a, b, d);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h")) continue;
+          apb.read(a[19:0], rdata);
+          apb.read(b[19:0], second);
+          checks++;
+          if (rdata + second !== d)
+            fail($sformatf("APB reads %h = %0d and %h = %0d, expected %0d together", a, rdata, b, second, d));
+        end
         "T": begin
           if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h", op, a), "%s %h")) continue;
           last_t_line = a;

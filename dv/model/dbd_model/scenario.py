@@ -1740,6 +1740,8 @@ from . import scen_writeback  # noqa: E402
 SCENARIOS.update(scen_writeback.SCENARIOS)
 from . import scen_reset  # noqa: E402
 SCENARIOS.update(scen_reset.SCENARIOS)
+from . import scen_rewrite  # noqa: E402
+SCENARIOS.update(scen_rewrite.SCENARIOS)
 
 
 def write_stages(out, back):
