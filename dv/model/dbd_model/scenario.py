@@ -158,6 +158,8 @@ class Scenario:
     #                                                      next word lost)
     strobe_writes: list = field(default_factory=list)  # (phase, superframe, plan writes, j, before, script lines)
     strobe_enables: list = field(default_factory=list)  # (phase, superframe, carrier, j) of CAR_CTRL enables at P + j
+    loaded_codes: list = field(default_factory=list)   # codes beside the default ones, written like them
+    power_on_read: tuple = None       # (clock, address, value) of a read aimed after the power-on reset
 
 
 def uw_words(table):
@@ -1283,6 +1285,7 @@ def plan_clocks(sc, phase, first_valid):
 def run(sc, out):
     rng = gen.rng_for('scenario/' + (sc.stimulus or sc.name))
     code_table = codes.load()
+    code_table.update((code.index, code) for code in sc.loaded_codes)
     uw_table = gen.uw_table('uw_table')
     script = Script()
     script.axi_ready(sc.axi_ready)
@@ -1454,6 +1457,9 @@ def write_files(sc, out, adc_i, adc_q, valid, strobe, script, back):
         for v in sc.vnos:
             for first, base, log2, stride in back.rings[v.index]:
                 handle.write('%x %x %x %x %x\n' % (v.index, base, log2, stride, first))
+    if sc.power_on_read:
+        with open(os.path.join(out, 'power_on.txt'), 'w') as handle:
+            handle.write('%x %05x %08x ffffffff\n' % sc.power_on_read)
     if sc.first_timestamp:
         with open(os.path.join(out, 'timestamp.txt'), 'w') as handle:
             handle.write('%012x\n' % ((FIRST_TIMESTAMP + sc.first_timestamp) % TIME_MODULO))
@@ -1730,6 +1736,12 @@ from . import scen_overrun  # noqa: E402
 SCENARIOS.update(scen_overrun.SCENARIOS)
 from . import scen_meet  # noqa: E402
 SCENARIOS.update(scen_meet.SCENARIOS)
+from . import scen_writeback  # noqa: E402
+SCENARIOS.update(scen_writeback.SCENARIOS)
+from . import scen_reset  # noqa: E402
+SCENARIOS.update(scen_reset.SCENARIOS)
+from . import scen_rewrite  # noqa: E402
+SCENARIOS.update(scen_rewrite.SCENARIOS)
 
 
 def write_stages(out, back):
