@@ -325,3 +325,13 @@ A row whose test is not written yet says so and is also listed in the README, se
      - serious
      - The context keeps whether the carrier was disabled since the slot's detection and since the burst's start. The first drops the burst as 'carrier disabled' when it starts, and the second ends it with END ABORT when it enters its payload, before it reads a payload sample. A disable of a few clocks after the acquisition engine's last read of a window is still open (README, Known issues).
      - det unit seeds ``short_disable_slot`` (one and three clocks, burst in the slot) and ``short_disable_header`` (one clock in the admission wait and in the header wait)
+   * - DR-63
+     - A code loaded at run time has C_K = 13, so its last write-back word holds one column. The read of column 11 completes word 1 and, one clock later, the read of column 12 completes word 2, both while the write request is low. Word 1's request rises in the next clock, dmp holds the LLR buffer port, and word 2 then loads the write registers over word 1, which is never written. The record carries CRC_OK with payload bytes 48 to 95 not decoded.
+     - serious
+     - A read that completes a word goes only when no completed word is in the read pipeline and the write request is low or granted, so the request is free when the word loads. The last write of such a code comes C_K + 3 clocks after the stop decision, and the model counts it.
+     - ldpc unit seed ``single_column_word``, with the write grant withheld in the first clock of every request and with every grant at once (fails without the fix on checker property ``a_wr_load_free``, and on 27 unwritten words with the checker left out); the other ``unit ldpc`` and ``meet_ldpc`` seeds; top-level ``ldpc_writeback_busy`` (the code loaded at run time, 16APSK bursts on carriers of 16 and 8 Msym/s with random gaps, fails without the fix on ``a_wr_hold``)
+   * - DR-64
+     - STATUS read in the first access after a reset (setup phase in clock 2) returns 0, because AXI_IDLE was reset to 0 and set one clock after reset ends. Every other region 0 register reads its reset value then.
+     - minor
+     - AXI_IDLE is reset to 1, because nothing is outstanding in reset.
+     - top-level ``reset_values_first_access`` (STATUS, ID and every VNO_STATUS read with the access phase in clock 3 after a power-on and after resets in mid-traffic; fails without the fix on STATUS)
