@@ -35,7 +35,7 @@ module dbd_det_acq (
     output reg  [      47:0] slot_pos,
     output reg               evt_req,
     output reg  [       2:0] evt_vno,
-    output reg  [       3:0] evt_code,
+    output wire [       3:0] evt_code,
     input  wire              evt_ack,
     output wire              corr_clear,
     output wire              corr_valid,
@@ -153,7 +153,8 @@ module dbd_det_acq (
       };
 
       // A disabled carrier's head leaves without its marker, because it is dropped unread, and so
-      // does a head whose marker was missed.
+      // does a head whose marker was missed. A disable in the clock before the head is taken marks
+      // the entry missed a clock too late for head_missed, so go_missed takes the disable itself.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           prep_go[gp]     <= 1'b0;
@@ -162,7 +163,7 @@ module dbd_det_acq (
         end else begin
           prep_go[gp] <= head_valid[gp] && !prep_valid[gp] && !prep_go[gp]
                       && (marks_valid[mark_index] || head_missed || !cfg_car_en[gp]);
-          go_missed[gp] <= head_missed;
+          go_missed[gp] <= head_missed || !cfg_car_en[gp];
           if (prep_go[gp]) begin
             prep_missed[gp] <= go_missed[gp];
           end
@@ -304,6 +305,7 @@ module dbd_det_acq (
   reg [DBD_CNT_W-1:0] w_s0;
   reg [DBD_CNT_W-1:0] w_s1;
   reg [DBD_WIN_W-1:0] w_win;
+  reg w_dis;  // carrier disabled since the pick
 
   // DIFFERENTIAL UW
   wire [DET_UW_BITS-1:0] pick_uw = uw_of[uwsel_of[pick_index]];
@@ -471,6 +473,7 @@ module dbd_det_acq (
 
   // RESULT
   reg [3:0] drain;
+  reg [DBD_EVT_W-1:0] evt_result;
   reg [DET_DELTA_W-1:0] delta;
   wire [DBD_TIMING_W-1:0] timing = {{(DBD_TIMING_W - DET_TAU_W - 8) {best_tau[DET_TAU_W-1]}}, best_tau, 8'd0}
                                          + {{(DBD_TIMING_W - DET_DELTA_W) {delta[DET_DELTA_W-1]}}, delta};
@@ -508,7 +511,7 @@ module dbd_det_acq (
       slot_write     <= 1'b0;
       evt_req        <= 1'b0;
       evt_vno        <= {DBD_VNO_W{1'b0}};
-      evt_code       <= DBD_EVT_DETECT;
+      evt_result     <= DBD_EVT_DETECT;
       drain          <= 4'd0;
       div_go         <= 1'b0;
       frac_neg       <= 1'b0;
@@ -530,15 +533,15 @@ module dbd_det_acq (
             rr_last <= pick_index;
             evt_vno <= entry_of[pick_index][DET_WE_VNO+:DBD_VNO_W];
             if (!cfg_car_en[pick] || prep_missed[pick_index]) begin
-              evt_code <= DBD_EVT_CAR_DISABLED;
+              evt_result <= DBD_EVT_CAR_DISABLED;
               evt_req  <= 1'b1;
               state    <= ST_RESULT;
             end else if (conflict_r[pick_index]) begin
-              evt_code <= DBD_EVT_PLAN_CONFLICT;
+              evt_result <= DBD_EVT_PLAN_CONFLICT;
               evt_req  <= 1'b1;
               state    <= ST_RESULT;
             end else if (lost_r[pick_index]) begin
-              evt_code <= DBD_EVT_OVERRUN;
+              evt_result <= DBD_EVT_OVERRUN;
               evt_req  <= 1'b1;
               state    <= ST_RESULT;
             end else begin
@@ -550,11 +553,11 @@ module dbd_det_acq (
           // An overwritten read was checked in the clock before, which found the carrier
           // enabled, so it goes before a disable of this clock.
           if (acq_ovr) begin
-            evt_code <= DBD_EVT_OVERRUN;
+            evt_result <= DBD_EVT_OVERRUN;
             drain    <= DRAIN_CLOCKS;
             state    <= ST_DRAIN;
           end else if (!cfg_car_en[w_car]) begin
-            evt_code <= DBD_EVT_CAR_DISABLED;
+            evt_result <= DBD_EVT_CAR_DISABLED;
             drain    <= DRAIN_CLOCKS;
             state    <= ST_DRAIN;
           end else if (feed_last) begin
@@ -569,7 +572,7 @@ module dbd_det_acq (
         end
         ST_FRAC: begin
           drain    <= drain - 1'b1;
-          evt_code <= best_valid ? DBD_EVT_DETECT : DBD_EVT_NO_DETECT;
+          evt_result <= best_valid ? DBD_EVT_DETECT : DBD_EVT_NO_DETECT;
           frac_neg <= f4_neg;
           if (!best_valid) begin
             evt_req <= 1'b1;
@@ -626,6 +629,23 @@ module dbd_det_acq (
       end
     end
   end
+
+  // A disable in any clock after the pick starts a new epoch, so a detection or its absence found
+  // in the old one leaves as CAR_DISABLED and writes neither the burst slot nor E(c). An overrun
+  // or a drop decided at the pick stands. The pick clock itself is tested where the window starts,
+  // and a disable in the clock of the result is left to the burst slot, which drops the burst.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_dis <= 1'b0;
+    end else if (start_window) begin
+      w_dis <= 1'b0;
+    end else if (!cfg_car_en[w_car]) begin
+      w_dis <= 1'b1;
+    end
+  end
+
+  wire evt_read = (evt_result == DBD_EVT_DETECT) || (evt_result == DBD_EVT_NO_DETECT);
+  assign evt_code = (w_dis && evt_read) ? DBD_EVT_CAR_DISABLED : evt_result;
 
   always @(posedge clk) begin
     slot_car    <= w_car;

@@ -90,6 +90,8 @@ module dbd_det_ctx (
   reg     [   DBD_VNO_W-1:0] drop_vno   [0:DBD_NCAR-1];
   reg     [DET_WENTRY_W-1:0] bst_entry  [0:DBD_NCAR-1];
   reg     [DBD_TIMING_W-1:0] bst_timing [0:DBD_NCAR-1];
+  reg     [    DBD_L0_W-1:0] bst_l0     [0:DBD_NCAR-1];
+  reg     [ DBD_UWSEL_W-1:0] bst_uwsel  [0:DBD_NCAR-1];
   reg     [    DBD_NCAR-1:0] est_seen;
   reg     [    DBD_NCAR-1:0] res_seen;
   reg     [    DBD_NCAR-1:0] res_pass;
@@ -133,10 +135,10 @@ module dbd_det_ctx (
   endfunction
 
   // ELIGIBILITY
-  // The carrier enables and L0 are configuration, so the phase decisions take them from
-  // register copies, which follow a change one clock later.
-  reg [         DBD_NCAR-1:0] en_cfg;
-  reg [DBD_NCAR*DBD_L0_W-1:0] l0_cfg;
+  // The phase decisions take the carrier enables from a register copy, which follows a change one
+  // clock later. L0 and UWSEL are copied into the context at the burst start, because software
+  // may rewrite them in a disable that a burst past its PRE run outlives.
+  reg [DBD_NCAR-1:0] en_cfg;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,10 +146,6 @@ module dbd_det_ctx (
     end else begin
       en_cfg <= cfg_car_en;
     end
-  end
-
-  always @(posedge clk) begin
-    l0_cfg <= cfg_car_l0;
   end
 
   // per-carrier views of the flat vectors
@@ -161,8 +159,8 @@ module dbd_det_ctx (
   genvar gv;
   generate
     for (gv = 0; gv < DBD_NCAR; gv = gv + 1) begin : g_car_view
-      assign l0_of[gv]    = l0_cfg[gv*DBD_L0_W+:DBD_L0_W];
-      assign uwsel_of[gv] = cfg_car_uwsel[gv*DBD_UWSEL_W+:DBD_UWSEL_W];
+      assign l0_of[gv]    = bst_l0[gv];
+      assign uwsel_of[gv] = bst_uwsel[gv];
     end
     for (gv = 0; gv < 4; gv = gv + 1) begin : g_table_view
       assign uw_of[gv]      = uw_table[gv*DET_UW_BITS+:DET_UW_BITS];
@@ -188,7 +186,7 @@ module dbd_det_ctx (
 
   always @(*) begin
     for (ce = 0; ce < DBD_NCAR; ce = ce + 1) begin
-      l0_e = l0_cfg[ce*DBD_L0_W+:DBD_L0_W];
+      l0_e = bst_l0[ce];
       has_cred = trk_cred[ce] != {DET_CRED_W{1'b0}};
       collect_done[ce] = sym[ce] == {6'd0, l0_e} + HDR_SYMS - 1'b1;
       send_done[ce] = send[ce] == l0_e + HDR_SYMS[DBD_L0_W-1:0] - 1'b1;
@@ -464,6 +462,8 @@ module dbd_det_ctx (
         drop_vno[c]   <= {DBD_VNO_W{1'b0}};
         bst_entry[c]  <= {DET_WENTRY_W{1'b0}};
         bst_timing[c] <= {DBD_TIMING_W{1'b0}};
+        bst_l0[c]     <= {DBD_L0_W{1'b0}};
+        bst_uwsel[c]  <= {DBD_UWSEL_W{1'b0}};
         res_mc[c]     <= {DBD_MC_W{1'b0}};
       end
     end else begin
@@ -573,6 +573,8 @@ module dbd_det_ctx (
               burst_gone[c] <= 1'b0;
               bst_entry[c]  <= slot_e[c];
               bst_timing[c] <= slot_t[c];
+              bst_l0[c]     <= cfg_car_l0[c*DBD_L0_W+:DBD_L0_W];
+              bst_uwsel[c]  <= cfg_car_uwsel[c*DBD_UWSEL_W+:DBD_UWSEL_W];
               pos[c]        <= slot_p[c];
               sym[c]        <= {DET_SYM_W{1'b0}};
               est_seen[c]   <= 1'b0;
@@ -597,7 +599,7 @@ module dbd_det_ctx (
           DET_PH_EST: begin
             if (est_seen[c]) begin
               est_seen[c] <= 1'b0;
-              send[c]     <= l0_cfg[c*DBD_L0_W+:DBD_L0_W];
+              send[c]     <= bst_l0[c];
               phase[c]    <= DET_PH_HDR;
             end
           end

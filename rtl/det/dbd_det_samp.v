@@ -160,6 +160,11 @@ module dbd_det_samp (
           end else begin
             lo_valid[c] <= 1'b1;
           end
+        end else if (!active[c] && !pending[c]) begin
+          // A word kept over to the next burst could be from an epoch before a disable, whose
+          // word indices repeat, so every burst starts with an empty window.
+          lo_valid[c] <= 1'b0;
+          hi_valid[c] <= 1'b0;
         end else if (!pending[c] && !at_word[c]) begin
           // advance by one word, or restart the window at a new burst
           if (need_word[c] == win_word[c] + 1'b1 && hi_valid[c]) begin
