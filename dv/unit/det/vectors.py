@@ -22,6 +22,13 @@ LATER_EDGES = ('later_read_overwritten', 'later_read_one_short')
 SHORT_DISABLES = ('short_disable_slot', 'short_disable_header')
 HOLD_CLOCKS = 7000
 RESUME_CLOCKS = 16   # clocks a resumed payload symbol may take, a bound the specification does not give
+ENGINE_SLACK = 16    # clocks the engine's result may come before its estimate, a bound the specification does not give
+PRE_SLACK = 20       # clocks from the end of Collect to the end of the PRE run, beyond its L0 symbols, a bound the
+                     # specification does not give
+HEAD_SLACK = 16      # clocks from a window's arrival to the head of an empty queue, a bound the specification does not
+                     # give
+COLLECT_CLOCKS = 6   # clocks per symbol of a Collect behind its samples, a bound the specification does not give
+FIELDS = 2           # a switch that writes the next epoch's fields while the carrier is disabled
 
 
 @dataclass
@@ -52,6 +59,7 @@ class Lane:
     credits: tuple = None  # (sent, delay): trk keeps its credits back once the first burst has sent sent PAY
                            # symbols, and returns them delay clocks after the hold of the stream starts
     aim: tuple = None    # (sfn, j): enabled j clocks from the strobe of sfn, which is placed with the enable
+    rewrite: bool = False  # the cut is made with C lines, and the next lane's fields are written halfway through it
 
 
 @dataclass
@@ -117,6 +125,11 @@ def lane_signal(rng, lane, count, uw_table):
 
 
 # CASES
+
+def engine_clocks(lane):
+    """Clocks from the write of a window's last span word to its result, as estimated by the acquisition engine note."""
+    return 2 * lane.l0 + 4 * lane.win + 53
+
 
 def narrow_spread(rate):
     """Largest distance in samples of a preamble from p0 when the burst itself is on time."""
@@ -318,6 +331,74 @@ def directed(seed_name, rng):
         helpers = [Lane(car, 3, 32, 2, 0, rbase, 128, 0x98, 3000, count=int(clocks // 3), phase=(residue, 3))
                    for car, rbase, residue in ((0, 1024, 1), (5, 1152, 2))]
         return epochs + [last] + helpers, 0
+    if seed_name == 'disable_in_result':
+        # Each epoch but the last is disabled for 3 to 8 clocks after the engine's last read of its window and
+        # before the result, and the next epoch's window starts before the E(c) that the cut window would have set.
+        # The helper carriers 0, 5 and 6 fill the clocks between the samples of carrier 2, so every K line lands in
+        # its own clock. The burst of the last epoch must complete.
+        epochs = []
+        for sfn, (before, low) in ((1, (35, 3)), (2, (27, 5)), (3, (19, 8))):
+            lane = Lane(2, 4, 64, 2, 1, 0, 1024, 0xA8, 6000, markers={sfn: 40}, phase=(0, 4))
+            lane.bursts = [Plan(2, sfn, 0, 400.3, 0, MC_QPSK, sfn=sfn)]
+            _, s1 = det.span(window_start(lane, lane.bursts[0])[1], lane.l0, lane.win)
+            delay = engine_clocks(lane) - before
+            lane.count = (s1 | 3) + delay // 4
+            lane.cut = (lane.count, delay % 4, low)
+            epochs.append(lane)
+        last = Lane(2, 4, 64, 2, 1, 0, 1024, 0xA8, 6000, markers={0: 40}, phase=(0, 4))
+        last.bursts = [Plan(2, 4, 0, 400.6, 1, MC_QPSK, sfn=0)]
+        last.count = int(last.bursts[0].at) + 2 * (last.l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 100
+        clocks = sum(lane.count * lane.period + 200 for lane in epochs + [last])
+        helpers = [Lane(car, 4, 32, 2, 0, rbase, 128, 0x98, 3000, count=int(clocks // 4), phase=(residue, 4))
+                   for car, rbase, residue in ((0, 1024, 1), (5, 1152, 2), (6, 1280, 3))]
+        return epochs + [last] + helpers, 0
+    if seed_name == 'disable_at_marker':
+        # The window of the first epoch waits at the head of its queue for its marker, and carrier 2 is disabled for
+        # the single clock after the marked sample, in which the head is taken with the marker still valid. The
+        # helper carriers 0, 5 and 6 fill the clocks between the samples of carrier 2. The second epoch has a burst
+        # where the first epoch's window would look for one.
+        first = Lane(2, 4, 64, 2, 1, 0, 1024, 0xA8, 6000, markers={1: 60}, count=60, cut=(60, 0, 1), phase=(0, 4))
+        first.bursts = [Plan(2, 1, 0, 400.3, 0, MC_QPSK, present=False, issue=20)]
+        second = Lane(2, 4, 64, 2, 1, 0, 1024, 0xA8, 6000, markers={2: 40}, phase=(0, 4))
+        second.bursts = [Plan(2, 2, 0, 400.3, 0, MC_QPSK, sfn=2)]
+        second.count = int(second.bursts[0].at) + 2 * (64 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 100
+        clocks = sum(lane.count * lane.period + 200 for lane in (first, second))
+        helpers = [Lane(car, 4, 32, 2, 0, rbase, 128, 0x98, 3000, count=int(clocks // 4), phase=(residue, 4))
+                   for car, rbase, residue in ((0, 1024, 1), (5, 1152, 2), (6, 1280, 3))]
+        return [first, second] + helpers, 0
+    if seed_name == 'window_after_disable':
+        # The burst of the second epoch starts at the word where the burst of the first epoch left the carrier's
+        # sample window, a word index that the new epoch's count reaches again. Both positions lie mid-word, so the
+        # loop's jitter keeps them in it.
+        burst_samples = 2 * (64 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK))
+        first = Lane(2, 4, 64, 2, 1, 0, 1024, 0xA8, 6000, markers={1: 40})
+        first.bursts = [Plan(2, 1, 0, 403.5, 0, MC_QPSK)]
+        first.count = int(first.bursts[0].at) + burst_samples + 300
+        first.disable_at = int(first.count * first.period) + 600
+        word = (int(first.bursts[0].at + burst_samples) - 2) // 4
+        second = Lane(2, 4, 64, 2, 1, 0, 1024, 0xA8, 6000, markers={2: 40})
+        second.enable_at = first.disable_at + 300
+        second.bursts = [Plan(2, 2, 0, 4 * word + 3.5, 0, MC_QPSK, sfn=2)]
+        second.count = int(second.bursts[0].at) + burst_samples + 100
+        return [first, second], 0
+    if seed_name == 'l0_rewrite_past_pre':
+        # Each epoch but the last is disabled after the PRE run of its burst, in the estimate wait and then while the
+        # header is sent, and L0 and UWSEL of the next epoch are written halfway through the disable. The late header
+        # answer holds the burst across the disable. The burst of the last epoch must complete. At 2.5 Msym/s the
+        # engine's result comes long before the header samples, so Collect is not behind them.
+        epochs = []
+        for sfn, (l0, uwsel), (after, low) in ((1, (70, 3), (224, 24)), (2, (68, 0), (272, 40)), (3, (70, 3), (0, 0))):
+            lane = Lane(2, 16, l0, 2, uwsel, 0, 1024, 0xA8, 6000, markers={sfn: 40}, rewrite=True)
+            burst = Plan(2, sfn, 0, 400.3 if sfn == 1 else 1000.3, 0, MC_QPSK, sfn=sfn)
+            lane.bursts = [burst]
+            if not after:
+                lane.count = int(burst.at) + 2 * (l0 + HDR_SYMBOLS + det.payload_symbols(MC_QPSK)) + 100
+            else:
+                burst.hdelay = 3000
+                lane.count = int(burst.at) + 2 * (l0 + HDR_SYMBOLS) - 1 + after // 16
+                lane.cut = (lane.count, 0, low)
+            epochs.append(lane)
+        return epochs, 0
     if seed_name in READ_EDGES:
         # Carrier 1 keeps its second burst in the burst slot until the late header decision of its first, and
         # carrier 5 keeps its burst in the admission wait. Each stream stops while the held read is due, with
@@ -538,6 +619,7 @@ def build(seed_name):
     arrivals = []
     releases = []                        # (clock, lane) of the credit returns
     quick = set()                        # (lane, enable) of the switches made in the clock of a sample
+    rewrites = []                        # (clock, lane, FIELDS) of the fields written while the carrier is disabled
     for key, lane in enumerate(lanes):
         if lane.phase is None:
             offset = int(rng.integers(0, int(lane.period)))
@@ -554,11 +636,13 @@ def build(seed_name):
             sample, wait, *low = lane.cut
             lane.disable_at = int(offset + sample * lane.period) + begin(lane) + 1 + wait
             lanes[key + 1].enable_at = lane.disable_at + (low[0] if low else 300)
-            if low and low[0] < 300:
+            if lane.rewrite:
+                rewrites.append(((lane.disable_at + lanes[key + 1].enable_at) // 2, key + 1, FIELDS))
+            elif low and low[0] < 300:
                 quick.update({(key, 0), (key + 1, 1)})
     arrivals.sort()
     switches = sorted([(lane.enable_at, key, 1) for key, lane in enumerate(lanes) if lane.enable_at and not lane.aim]
-                      + [(lane.disable_at, key, 0) for key, lane in enumerate(lanes) if lane.disable_at])
+                      + [(lane.disable_at, key, 0) for key, lane in enumerate(lanes) if lane.disable_at] + rewrites)
 
     # aimed enables in consecutive clocks around their strobe, a K line for the strobe's own clock
     aimed = {}
@@ -619,6 +703,9 @@ def build(seed_name):
             if gap > 0:
                 emit('W %x' % gap, gap)
             last = at
+            if enable == FIELDS:
+                emit(car_line(lanes[switched], 0))
+                continue
             (enabled_at if enable else disabled_at)[switched] = clock
             emit(car_line(lanes[switched], enable))
         while groups and groups[0][0] <= target:
@@ -709,7 +796,15 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 continue
             count(0, burst.vno, det.EVT_WINDOW)
             head = max(arrival, taken[-1] if taken else 0)
-            ready = max(head, store.word_written(s1))
+
+            # a disable while the window waits at the head for its span misses its marker entry
+            written = store.word_written(s1)
+            if disabled is not None and head + HEAD_SLACK <= disabled and (written is None or disabled < written):
+                taken.append(disabled)
+                count(1, burst.vno, det.EVT_CAR_DISABLED)
+                outcomes[id(burst)] = (det.EVT_CAR_DISABLED, None, None)
+                continue
+            ready = max(head, written)
             lost = store.overwritten_at(s0, lane.rsize)
 
             # a window whose marker was missed leaves at once, unread
@@ -723,7 +818,14 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
 
             # the engine also takes a window whose span is already partly overwritten
             taken.append(max(head, lost) if lost is not None and lost < ready else ready)
-            if disabled is not None and taken[-1] > disabled - MARGIN:
+
+            # With no window of another carrier to wait for, the engine's result comes about engine_clocks after the
+            # span is written, and a disable is placed against it without the margin.
+            result = taken[-1] + engine_clocks(lane)
+            alone = not any(other.bursts for other in lanes if other.car != lane.car)
+            cut = alone and disabled is not None and taken[-1] <= disabled <= result - ENGINE_SLACK
+            late = alone and disabled is not None and disabled >= result + ENGINE_SLACK
+            if disabled is not None and not cut and not late and taken[-1] > disabled - MARGIN:
                 raise ValueError('window %d of carrier %d is too close to its disable' % (burst.slot, lane.car))
 
             if end_previous is not None and det.before(store.real(s0), end_previous[0]):
@@ -740,6 +842,12 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 count(1, burst.vno, det.EVT_OVERRUN)
                 outcomes[id(burst)] = (det.EVT_OVERRUN, None, None)
                 continue
+
+            # a disable from the pick to the result starts a new epoch, so the result is dropped
+            if cut:
+                count(1, burst.vno, det.EVT_CAR_DISABLED)
+                outcomes[id(burst)] = (det.EVT_CAR_DISABLED, None, None)
+                continue
             acq = det.acquire(store.ri, store.rq, p0, lane.l0, lane.win, uw[lane.uwsel], eta)
             if not acq.detect:
                 count(1, burst.vno, det.EVT_NO_DETECT)
@@ -751,10 +859,14 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
             window = det.Window(lane.car, burst.vno, burst.slot, start, 0xFFFF, 0xFF, burst.sfn)
             track = det.Track(store.ri, store.rq, acq.pos0, lane.l0, lane.loop)
 
-            started = max(free_at, taken[-1])
+            started = max(free_at, result if late else taken[-1])
+            header_end = store.word_written(acq.n_det + 2 * (lane.l0 + HDR_SYMBOLS) + 4)
+            past_pre = (disabled is not None and header_end is not None
+                        and disabled - lane.l0 - PRE_SLACK
+                        >= max(header_end, started + COLLECT_CLOCKS * (lane.l0 + HDR_SYMBOLS)))
 
             # a burst that waited in the burst slot across a disable is dropped when it starts
-            if disabled is not None and taken[-1] < disabled < started + MARGIN:
+            if disabled is not None and not past_pre and taken[-1] < disabled < started + MARGIN:
                 if started - disabled < MARGIN:
                     raise ValueError('burst %d of carrier %d starts too close to its disable' % (burst.slot, lane.car))
                 count(1, burst.vno, det.EVT_CAR_DISABLED)
@@ -773,8 +885,7 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 continue
 
             # a disable before the last header word is written drops the burst in Collect
-            header_end = store.word_written(acq.n_det + 2 * (lane.l0 + HDR_SYMBOLS) + 4)
-            if disabled is not None and (header_end is None or header_end > disabled - MARGIN):
+            if disabled is not None and not past_pre and (header_end is None or header_end > disabled - MARGIN):
                 if disabled - taken[-1] < MARGIN or (header_end is not None and header_end - disabled < MARGIN):
                     raise ValueError('burst %d of carrier %d is too close to its disable' % (burst.slot, lane.car))
                 count(1, burst.vno, det.EVT_CAR_DISABLED)
@@ -795,7 +906,7 @@ def run_model(lanes, stores, window_clock, uw, eta, sftimes, switching):
                 code = det.END_DENY
             elif disabled is not None and disabled < answer + MARGIN:
                 # a disable in the waits after the PRE run, however short, ends the burst as its payload starts
-                if disabled - collect_end - lane.l0 < MARGIN or answer - disabled < MARGIN:
+                if not past_pre or answer - disabled < MARGIN:
                     raise ValueError('burst %d of carrier %d is too close to its disable' % (burst.slot, lane.car))
                 code = det.END_ABORT
             else:
@@ -1055,6 +1166,77 @@ def check_point(seed_name, lanes, stores, window_clock, events, outcomes, contex
                     'only WINDOW, DETECT and CAR_DISABLED for VNO %d' % first.vno)
         require(all(outcomes[id(b)][:2] == (det.EVT_DETECT, det.END_DONE) for b in last.bursts),
                 'bursts of the last epoch done')
+    elif seed_name == 'disable_in_result':
+        cut = [lane for lane in lanes if lane.cut]
+        last = lanes[len(cut)]
+        for key, lane in enumerate(cut):
+            burst = lane.bursts[0]
+            p0 = window_start(lane, burst)[1]
+            _, s1 = det.span(p0, lane.l0, lane.win)
+            ready = stores[key].word_written(s1)
+            low = enabled_at[key + 1] - disabled_at[key]
+            require(3 <= low <= 8, 'carrier low for %d clocks, 3 to 8' % low)
+            require(engine_clocks(lane) - 40 <= disabled_at[key] - ready <= engine_clocks(lane) - ENGINE_SLACK,
+                    'disable of epoch %d within the last 40 clocks before the estimated result' % (key + 1))
+            require(outcomes[id(burst)] == (det.EVT_CAR_DISABLED, None, None)
+                    and sorted((port, code, number) for (port, vno, code), number in events.items() if vno == burst.vno)
+                    == [(0, det.EVT_WINDOW, 1), (1, det.EVT_CAR_DISABLED, 1)],
+                    'window of VNO %d dropped once, as carrier disabled' % burst.vno)
+            require(not any(c[1] == burst.vno for c in contexts), 'no burst context for VNO %d' % burst.vno)
+
+            # the window would have detected, and the next epoch's span starts before its E(c)
+            acq = det.acquire(stores[key].ri, stores[key].rq, p0, lane.l0, lane.win,
+                              gen.uw_table('uw_table')[lane.uwsel], 0x3000)
+            following = lanes[key + 1]
+            s0, _ = det.span(window_start(following, following.bursts[0])[1], following.l0, following.win)
+            require(acq.detect and s0 < acq.n_det + 2 * lane.l0, 'next span before the end of the cut detection')
+        require(outcomes[id(last.bursts[0])][:2] == (det.EVT_DETECT, det.END_DONE), 'burst after the last enable done')
+    elif seed_name == 'disable_at_marker':
+        first, second = lanes[:2]
+        stale, kept = first.bursts[0], second.bursts[0]
+        marked = int(stores[0].clock[first.markers[1]])
+        require(window_clock[id(stale)] < marked, 'window queued before its marker')
+        require(disabled_at[0] == marked + 1 and enabled_at[1] == marked + 2,
+                'carrier low for the clock after the marker')
+        require(window_start(first, stale)[1] == window_start(second, kept)[1], 'both windows at the same position')
+        require(outcomes[id(stale)] == (det.EVT_CAR_DISABLED, None, None)
+                and sorted((port, code) for port, vno, code in events if vno == stale.vno)
+                == [(0, det.EVT_WINDOW), (1, det.EVT_CAR_DISABLED)], 'first window dropped once, as carrier disabled')
+        require(outcomes[id(kept)][:2] == (det.EVT_DETECT, det.END_DONE), 'burst of the second epoch done')
+    elif seed_name == 'window_after_disable':
+        first, second = lanes
+        ends, starts = [], []
+        for key, lane in enumerate(lanes):
+            burst = lane.bursts[0]
+            require(outcomes[id(burst)][:2] == (det.EVT_DETECT, det.END_DONE), 'burst of epoch %d done' % (key + 1))
+            track = det.Track(stores[key].ri, stores[key].rq, outcomes[id(burst)][2].pos0, lane.l0, lane.loop)
+            starts.append(track.sample_span()[0] // 4)
+            for _ in range(lane.l0 + HDR_SYMBOLS + det.payload_symbols(burst.mc)):
+                track.next()
+            ends.append(track.sample_span()[0] // 4)
+        require(ends[0] == starts[1], 'second burst starts at the word where the first left the window')
+        require(enabled_at[1] - disabled_at[0] >= 300, 'disabled for 300 clocks')
+    elif seed_name == 'l0_rewrite_past_pre':
+        *cut, last = lanes
+        for key, lane in enumerate(cut):
+            burst = lane.bursts[0]
+            following = lanes[key + 1]
+            acq = outcomes[id(burst)][2]
+            header = stores[key].word_written(acq.n_det + 2 * (lane.l0 + HDR_SYMBOLS) - 1)
+            require((following.l0, following.uwsel) != (lane.l0, lane.uwsel) and lane.rewrite,
+                    'L0 and UWSEL of epoch %d rewritten while disabled' % (key + 2))
+            require(enabled_at[key + 1] - disabled_at[key] <= 60, 'disabled for at most 60 clocks')
+            require(150 <= disabled_at[key] - header <= 550,
+                    'disable 150 to 550 clocks after the last header sample of burst %d' % burst.vno)
+            require(outcomes[id(burst)][:2] == (det.EVT_DETECT, det.END_ABORT)
+                    and [c[5] for c in contexts if c[1] == burst.vno] == [lane.l0],
+                    'burst %d ends with END ABORT at its own L0' % burst.vno)
+            require(sorted((port, code, number) for (port, vno, code), number in events.items() if vno == burst.vno)
+                    == [(0, det.EVT_WINDOW, 1), (1, det.EVT_DETECT, 1)],
+                    'only WINDOW and DETECT for VNO %d' % burst.vno)
+        require(outcomes[id(last.bursts[0])][:2] == (det.EVT_DETECT, det.END_DONE)
+                and [c[5] for c in contexts if c[1] == last.bursts[0].vno] == [last.l0],
+                'burst of the last epoch done at its L0')
     elif seed_name in READ_EDGES:
         lost = seed_name == 'read_overwritten'
         for key, lane in enumerate(lanes):
