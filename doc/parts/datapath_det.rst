@@ -192,7 +192,7 @@ It then decides, in this order:
 
 #. If the carrier is disabled, or the window's marker entry has been missed since the window reached the head of its queue, the window is dropped as ``CAR_DISABLED``.
 #. If ``s0`` lies before the end ``E(c)`` of the last burst detected on the carrier, the window is dropped as ``PLAN_CONFLICT``. ``E(c)`` is the detected preamble start of that burst plus ``2 L0``. It is unset after reset, while the carrier is disabled, and within 8 clocks after the word ``floor(E(c) / 4)`` is overwritten.
-#. Otherwise the span is read from the newest word to the oldest. An overwritten word drops the window as ``OVERRUN``, and a carrier disabled during the reads drops it as ``CAR_DISABLED``.
+#. Otherwise the span is read from the newest word to the oldest. An overwritten word drops the window as ``OVERRUN``, and a carrier disabled in any clock from the pick to the clock before the result drops it as ``CAR_DISABLED``, so the result writes neither the burst slot nor ``E(c)``. A disable in the clock of the result leaves a detection in the burst slot, where it is dropped when it starts.
 #. The metric is computed for every hypothesis, and the peak decides ``DETECT`` or ``NO_DETECT``.
 
 Once the word of ``E(c)`` is overwritten, a window that starts before ``E(c)`` finds its own first word overwritten as well, so unsetting ``E(c)`` changes only the reason of the drop, from ``PLAN_CONFLICT`` to ``OVERRUN``.

@@ -11,6 +11,7 @@ module dbd_det_sva (
     input logic         det_sym_last,
     input logic         det_bst_valid,
     input logic [  2:0] det_bst_car,
+    input logic [  6:0] det_bst_l0,
     input logic [  7:0] hdr_free,
     input logic         lre_pre_cred,
     input logic         trk_cred_valid,
@@ -40,6 +41,12 @@ module dbd_det_sva (
     input logic         acq_take,
     input logic [  2:0] acq_car,
     input logic [ 29:0] acq_word,
+    input logic         acq_start,
+    input logic [  2:0] acq_pick,
+    input logic         acq_after_reads,
+    input logic         slot_write,
+    input logic [  2:0] slot_car,
+    input logic [  7:0] end_valid,
     input logic         iss_valid,
     input logic [  2:0] iss_car,
     input logic [  1:0] iss_op,
@@ -80,34 +87,43 @@ module dbd_det_sva (
   bit open_burst[8];
   bit context_sent[8];
   int hdr_count[8];
+  int burst_l0[8];
+  int pre_count;
   logic pre_run;
   logic [2:0] pre_car;
 
   wire sym_spends = det_sym_valid && det_sym_kind != DBD_KIND_PRE;
   wire run_start = det_sym_valid && det_sym_kind == DBD_KIND_PRE && !pre_run;
+  wire [31:0] pre_length = run_start ? 1 : pre_count + 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_credit <= PRE_CREDITS;
       pre_run    <= 1'b0;
       pre_car    <= '0;
+      pre_count  <= 0;
       for (int c = 0; c < 8; c++) begin
         trk_credit[c]   <= TRK_CREDITS;
         open_burst[c]   <= 1'b0;
         context_sent[c] <= 1'b0;
         hdr_count[c]    <= 0;
+        burst_l0[c]     <= 0;
       end
     end else begin
       pre_credit <= pre_credit + int'(lre_pre_cred) - int'(run_start);
       if (det_sym_valid && det_sym_kind == DBD_KIND_PRE) begin
         pre_run <= !det_sym_last;
         pre_car <= det_sym_car;
+        pre_count <= pre_length;
       end
       for (int c = 0; c < 8; c++) begin
         trk_credit[c] <= trk_credit[c] + int'(trk_cred_valid && trk_cred_car == c)
                        - int'(sym_spends && det_sym_car == c);
       end
-      if (det_bst_valid) context_sent[det_bst_car] <= 1'b1;
+      if (det_bst_valid) begin
+        context_sent[det_bst_car] <= 1'b1;
+        burst_l0[det_bst_car]     <= int'(det_bst_l0);
+      end
       if (run_start) begin
         open_burst[det_sym_car]   <= 1'b1;
         context_sent[det_sym_car] <= 1'b0;
@@ -142,6 +158,32 @@ module dbd_det_sva (
   assert property (det_sym_valid && det_sym_kind != DBD_KIND_PRE |-> open_burst[det_sym_car]);
   a_header_length :
   assert property (det_sym_valid && det_sym_kind == DBD_KIND_HDR |-> det_sym_last == (hdr_count[det_sym_car] == 31));
+  // L0 of the burst context, whatever the carrier fields hold by now
+  a_preamble_length :
+  assert property (det_sym_valid && det_sym_kind == DBD_KIND_PRE
+                   |-> det_sym_last == (pre_length == burst_l0[det_sym_car]));
+
+  // DETECTIONS OF ONE EPOCH
+  // A detection is written into the burst slot and E(c) only when the carrier stayed enabled from
+  // the pick of its window to the clock before the result. A disable in the clock of the result
+  // is left to the burst slot.
+  logic [2:0] win_car;
+  logic       win_cut;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_car <= '0;
+      win_cut <= 1'b0;
+    end else if (acq_start) begin
+      win_car <= acq_pick;
+      win_cut <= !cfg_car_en[acq_pick];
+    end else if (!cfg_car_en[win_car]) begin
+      win_cut <= 1'b1;
+    end
+  end
+
+  a_slot_of_one_epoch :
+  assert property (slot_write |-> slot_car == win_car && !$past(win_cut));
 
   // SAMPLE BUFFER READS
   // Word indices wrap at 2^30, so a granted word is checked by its distance behind nw. The buffer
@@ -174,6 +216,8 @@ module dbd_det_sva (
       a_disabled_misses :
       assert property (!cfg_car_en[g] |=> mark_valid[4*g+:4] == 4'd0 && mark_missed[4*g+:4] == 4'hf);
       // the ddc took this strobe's sample while the carrier was still disabled
+      a_end_with_detection :
+      assert property ($rose(end_valid[g]) |-> slot_write && slot_car == g);
       a_enable_at_strobe_misses :
       assert property (ddc_sf_pulse && cfg_car_en[g] && !$past(cfg_car_en[g]) && !(mf_valid && mf_sf && mf_car == g)
                        |=> mark_missed[4*g+$past(ddc_sfn)]);
@@ -265,6 +309,8 @@ module dbd_det_sva (
   cover property (fill_req && fill_word[29] && !buf_filled[fill_car]);
   c_loop_depth_max :
   cover property (iss_compute && loop_depth == LOOP_DEPTH);
+  c_disable_after_reads :
+  cover property (acq_after_reads && !cfg_car_en[win_car]);
 
 endmodule
 
@@ -280,6 +326,7 @@ bind dbd_det dbd_det_sva u_det_sva (
     .det_sym_last    (det_sym_last),
     .det_bst_valid   (det_bst_valid),
     .det_bst_car     (det_bst_car),
+    .det_bst_l0      (det_bst_l0),
     .hdr_free        (hdr_free),
     .lre_pre_cred    (lre_pre_cred),
     .trk_cred_valid  (trk_cred_valid),
@@ -309,6 +356,13 @@ bind dbd_det dbd_det_sva u_det_sva (
     .acq_take        (u_acq.acq_take),
     .acq_car         (acq_car),
     .acq_word        (acq_word),
+    .acq_start       (u_acq.start_window),
+    .acq_pick        (u_acq.pick),
+    .acq_after_reads (u_acq.state == u_acq.ST_WAIT || u_acq.state == u_acq.ST_FRAC
+                      || u_acq.state == u_acq.ST_DIV || (u_acq.state == u_acq.ST_RESULT && u_acq.evt_read)),
+    .slot_write      (slot_write),
+    .slot_car        (slot_car),
+    .end_valid       (u_acq.last_end_valid),
     .iss_valid       (iss_valid),
     .iss_car         (iss_car),
     .iss_op          (iss_op),
