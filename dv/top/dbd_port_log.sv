@@ -1,7 +1,11 @@
-// Logs the AXI port, the interrupts and the scheduler buses for the checks run after simulation.
+// Logs the AXI port, the interrupts, det's engine events and the scheduler buses for the checks after simulation.
 module dbd_port_log (
     input logic         clk,
     input logic         rst_n,
+    // engine and stream events
+    input logic         det_evt1_valid,
+    input logic [  2:0] det_evt1_vno,
+    input logic [  3:0] det_evt1_code,
     // admission, demapping, decoding
     input logic         hdr_adm_valid,
     input logic         sch_adm_ready,
@@ -61,6 +65,9 @@ module dbd_port_log (
     if (fd != 0) begin
       if (rst_n != rst_seen) $fdisplay(fd, "%0d RESET %0d", clock_count + 1, !rst_n);
       rst_seen <= rst_n;
+
+      // DETECTOR
+      if (det_evt1_valid) $fdisplay(fd, "%0d EVT1 %0d %0d", clock_count + 1, det_evt1_vno, det_evt1_code);
 
       // SCHEDULER
       if (hdr_adm_valid && sch_adm_ready)

@@ -423,6 +423,53 @@ module tb_top;
              addr, data, c >= p ? "+" : "-", c >= p ? c - p : p - c, p, error);
   endtask
 
+  // CARRIER DISABLE PULSE
+  // CAR_CTRL is written with EN clear, its first access clock aimed at P + j of the strobe on ADC line l as in
+  // write_at_strobe, and written back with EN set so that its first access clock comes `clocks` later. EN is
+  // then low for exactly `clocks` clocks. Two region 0 accesses cannot start closer than 3 clocks apart.
+  task automatic pulse_at_strobe(input longint unsigned line, input logic [19:0] addr, input logic [31:0] low,
+                                 input logic [31:0] high, input int j, input int clocks);
+    logic [31:0] rdata;
+    logic error[2];
+    longint p, c0, c1;
+    if (adc.gap_percent != 0) begin
+      fail($sformatf("pulse of %h aimed at the strobe of ADC line %0h in a run with gap clocks", addr, line));
+      return;
+    end
+    if (clocks < 3) begin
+      fail($sformatf("pulse of %h for %0d clocks, 3 at least", addr, clocks));
+      return;
+    end
+    p = longint'(adc.first_clock + line + 1);
+    @(posedge clk);
+    if (longint'(clock_count) + 2 > p + j) begin
+      fail($sformatf("pulse of %h aimed at clock %0d of the strobe of ADC line %0h, reached only in clock %0d", addr,
+                     j, line, clock_count));
+      return;
+    end
+    while (longint'(clock_count) + 2 < p + j) @(posedge clk);
+    apb.lead_clocks = 0;
+    apb.transfer(1'b1, addr, low, 4'hf, rdata, error[0]);
+    c0 = longint'(apb_access_clock);
+    apb.lead_clocks = clocks - 3;
+    apb.transfer(1'b1, addr, high, 4'hf, rdata, error[1]);
+    apb.lead_clocks = 1;
+    c1 = longint'(apb_access_clock);
+    wait_clock(p + 2);
+    checks++;
+    if (longint'(strobe_clock) != p)
+      fail($sformatf("no strobe taken in clock %0d (ADC line %0h), the latest in clock %0d", p, line, strobe_clock));
+    checks++;
+    if (c0 != p + j || c1 != c0 + clocks)
+      fail($sformatf("pulse of %h: first access clocks P%s%0d and %0d later, aimed at P%s%0d and %0d later", addr,
+                     c0 >= p ? "+" : "-", c0 >= p ? c0 - p : p - c0, c1 - c0, j >= 0 ? "+" : "-", j >= 0 ? j : -j,
+                     clocks));
+    checks++;
+    if (error[0] !== 1'b0 || error[1] !== 1'b0) fail($sformatf("pulse of %h: PSLVERR", addr));
+    $display("tb_top: %h low for %0d clocks from its first access clock at P+%0d of the strobe in clock %0d", addr,
+             c1 - c0, c0 - p, p);
+  endtask
+
   // SWEEP OF A WRITE AROUND THE STATUS SET OF A RECORD
   // The record's write responses are held (HOLD) until the op releases them, and the op starts a write of
   // VNO_STATUS or VNO_IRQ_MASK of the same VNO a chosen number of clocks after the release. The clock S
@@ -1002,6 +1049,14 @@ module tb_top;
           parsed = $sscanf(line, "%s %h %h %h %d %h", op, l, a, d, j, e);
           if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %d %h")) continue;
           write_at_strobe(l, a[19:0], d, j, e[0]);
+        end
+        "WP": begin
+          // a register written low at P + j of the strobe on ADC line l and high n clocks later
+          int unsigned l, h;
+          int j, n;
+          parsed = $sscanf(line, "%s %h %h %h %h %d %d", op, l, a, d, h, j, n);
+          if (!line_fields("apb.txt", number, line, parsed, "%s %h %h %h %h %d %d")) continue;
+          pulse_at_strobe(l, a[19:0], d, h, j, n);
         end
         "WX": begin
           if (!line_fields("apb.txt", number, line, $sscanf(line, "%s %h %h", op, a, d), "%s %h %h")) continue;

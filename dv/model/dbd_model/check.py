@@ -15,6 +15,7 @@ POLL_MARGIN = 600           # page polls searched either side of a refused admis
 REQUEST_REACH = 60000       # clocks between a model header and the admission request that matches it
 SCHEDULING_GAP = 16         # clocks from one decode end to the next dispatch, at most, per dispatch
 QUIET_AFTER_HOLD = 20000    # the wait bound is not checked this long after AXI stop, or held responses of the VNO
+PULSE_COVER = (-40, 10)     # clocks from the engine's DETECT in which a sweep of carrier pulses must hold EN low
 
 # Outcomes: the drop counter (None for a record or an unmodelled reset), window opened, burst detected.
 OUTCOMES = {
@@ -77,8 +78,11 @@ def carrier_spans(sc, controls):
     return spans
 
 
-def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_clock, spans=None):
-    """det on every window in plan order per carrier, with outcomes that depend on queue timing left open."""
+def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_clock, spans=None, epochs=None):
+    """det on every window in plan order per carrier, with outcomes that depend on queue timing left open.
+
+    epochs holds per carrier {enable clock: front end} of the enables whose epoch is known (carrier pulses), and a
+    window that reaches det after one of them is taken on that epoch."""
     carriers = {c.index: c for c in sc.carriers}
     per_carrier = {}
     for vno_windows in plan_windows:
@@ -93,6 +97,7 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
         store, markers, clock_of = front[c]
         end_previous = None
         queued = []
+        epoch_start = None
         for w in sorted(windows, key=lambda item: (item.strobe_clock, item.due, item.slot)):
             number = top.superframe_index(w, strobe_times)
             entry = {'car': c, 'vno': w.vno, 'slot': w.slot, 'sfn': w.sfn, 'number': number, 'ooo': w.ooo,
@@ -111,9 +116,24 @@ def detect_windows(sc, front, back, plan_windows, strobe_times, uw_table, end_cl
                 entry['allowed'] += ['carrier_disabled_refused', 'carrier_disabled_window']
                 if entry['issue'] > off + top.TIMING_MARGIN and (on is None or entry['issue'] < on - top.TIMING_MARGIN):
                     continue
-            if any(on is not None and entry['issue'] >= on - top.TIMING_MARGIN
-                   for off, on in (spans or {}).get(c, [])):
-                raise ValueError('carrier %d slot %d: a window after a carrier enable is not modelled' % (c, w.slot))
+            enables = [on for off, on in (spans or {}).get(c, [])
+                       if on is not None and entry['issue'] >= on - top.TIMING_MARGIN]
+            if enables:
+                on = max(enables)
+                epoch = (epochs or {}).get(c, {}).get(on)
+                if epoch is None or entry['issue'] < on + top.TIMING_MARGIN:
+                    raise ValueError('carrier %d slot %d: a window after a carrier enable is not modelled' % (
+                        c, w.slot))
+                if on != epoch_start:
+                    # E(c) is unset and the queue emptied by the disable
+                    epoch_start = on
+                    store, markers, clock_of = epoch
+                    end_previous = None
+                    queued = []
+                if number not in markers:
+                    # the strobe came before the enable, so the marker entry is missed
+                    entry['allowed'].append('carrier_disabled_window')
+                    continue
             # a slot that the reset cuts may still hold a short burst that ends before it
             last_sample = (w.strobe_clock + (w.start + w.len + win) * car.clocks_per_symbol
                            + top.pipeline_delay(car) + top.LEAD_MARGIN)
@@ -198,6 +218,40 @@ def admission_overruns(sc, detected, regions):
         elif payload_lost is not None and payload_lost < admit_high + 4 * top.TIMING_MARGIN:
             possible.add(key)
     return sure, possible, collect
+
+
+def pulse_epochs(sc, number, phase, adc_i, adc_q, strobes, end_valid, spans, back):
+    """Adds the carrier pulses of a phase to spans and returns the front end of the epoch each one starts.
+
+    An epoch is run to two superframes past the next pulse, which covers every burst of a window that reaches
+    det before that pulse."""
+    period = phase.superframe_symbols * max(c.clocks_per_symbol for c in sc.carriers)
+    pulses = sorted(top.pulse_clocks(sc, number, strobes))
+    epochs = {}
+    for k, (off, on, c) in enumerate(pulses):
+        spans.setdefault(c, []).append((off, on))
+        spans[c].sort()
+        later = [other for other, _, car in pulses[k + 1:] if car == c]
+        last = end_valid if not later else min(end_valid, int(later[0] + 2 * period))
+        car = next(car for car in sc.carriers if car.index == c)
+        epochs.setdefault(c, {})[on] = top.carrier_epoch(car, adc_i, adc_q, on, last, strobes, back.stages)
+    return epochs
+
+
+def pulse_sweep(sc, number, strobes, entries):
+    """Each carrier pulse of a phase with the strobe lines of its superframe and the one before, and the VNO of
+    the carrier's window there, whose DETECT places the pulse against the engine's result."""
+    sweep = []
+    for index, n, c, j, clocks in sc.carrier_pulses:
+        if index != number:
+            continue
+        vnos = sorted({e['vno'] for e in entries if e['car'] == c and e['number'] == n - 1})
+        if n < 1 or len(vnos) != 1:
+            raise ValueError('carrier %d pulse in superframe %d needs one VNO on the carrier in the superframe before'
+                             % (c, n))
+        sweep.append({'car': c, 'vno': vnos[0], 'strobe': strobes[n], 'reference': strobes[n - 1], 'j': j,
+                      'clocks': clocks})
+    return sweep
 
 
 def meet_disable(entry, spans):
@@ -296,8 +350,9 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
         front = top.front_end(sc, adc_i, adc_q, first_valid, end_valid, strobes, back.stages)
         strobe_times = {n: clock + top.FIRST_TIMESTAMP for n, clock in enumerate(strobes)}
         spans = carrier_spans(sc, controls)
+        epochs = pulse_epochs(sc, number, phase, adc_i, adc_q, strobes, end_valid, spans, back)
         entries, detected = detect_windows(sc, front, back, plan_model.windows, strobe_times, uw_table, end_valid,
-                                           spans)
+                                           spans, epochs)
         sure, possible, collect = admission_overruns(sc, detected, top.carrier_regions(sc))
         for key, (c, w, burst, store, clock_of, entry) in enumerate(detected):
             before = dict(back.stats)
@@ -350,7 +405,8 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
                 raise ValueError('%s: %d bursts meet a carrier disable, fewer than %d' % (sc.name, planned, MIN_EVENTS))
         everything += entries
         phases.append({'first_valid': first_valid, 'end_valid': end_valid, 'strobes': strobes,
-                       'controls': [list(item[:4]) for item in controls]})
+                       'controls': [list(item[:4]) for item in controls],
+                       'pulses': pulse_sweep(sc, number, strobes, entries)})
 
     # costs of one codeword at each VNO's cap, for the wait bound
     costs = {}
@@ -360,6 +416,7 @@ def predict(sc, out, layouts, script, adc_i, adc_q, valid, strobe, code_table, u
     setup = {
         'name': sc.name,
         'minimum_events': MIN_EVENTS,
+        'minimum_aborts': MIN_EVENTS if sc.minimum_aborts is None else sc.minimum_aborts,
         'vnos': [{'index': v.index, 'quota': v.quota, 'quantum': v.quantum, 'icap': v.icap, 'cost': costs[v.index],
                   'ring_base': v.ring_base, 'ring_log2': v.ring_log2, 'ring_stride': v.ring_stride}
                  for v in sc.vnos],
@@ -990,14 +1047,45 @@ class Checker:
         self.notes.append('%d bursts ended by a carrier disable (%d of them with END ABORT), %d overruns after '
                           'admission' % (disabled, aborted, overrun))
         least = self.setup.get('minimum_events', 0)
+        aborts = self.setup.get('minimum_aborts', least)
         if disabled < least:
             self.fail('%d bursts ended by a carrier disable, the scenario needs %d' % (disabled, least))
         if disabled - aborted < 1 and least:
             self.fail('no burst dropped by a carrier disable before its PRE run')
-        if aborted < 1 and least:
+        if aborted < 1 and aborts:
             self.fail('no burst ended with END ABORT by a carrier disable in its payload')
-        if overrun < least:
-            self.fail('%d overruns after admission, the scenario needs %d' % (overrun, least))
+        if overrun < aborts:
+            self.fail('%d overruns after admission, the scenario needs %d' % (overrun, aborts))
+
+    def check_pulses(self):
+        """A sweep of carrier pulses holds EN low in every clock of PULSE_COVER around the engine's result.
+
+        The result of a pulsed superframe is taken as the DETECT of the superframe before, at the same distance
+        from its strobe, because both are on one epoch with the same slot."""
+        pulses = self.setup['phases'][-1].get('pulses', [])
+        if not pulses:
+            return
+        # the port log counts a clock one ahead of the testbench, whose clock numbers the strobe and the writes use
+        detects = [(clock - 1, int(fields[0])) for clock, kind, fields in self.run.ports
+                   if kind == 'EVT1' and int(fields[1]) == det.EVT_DETECT]
+        low = set()
+        for pulse in pulses:
+            reference = self.run.clock(pulse['reference']) + 1
+            strobe = self.run.clock(pulse['strobe']) + 1
+            found = [clock for clock, vno in detects if vno == pulse['vno'] and reference <= clock < strobe]
+            if len(found) != 1:
+                self.fail('carrier %d: %d DETECT events of VNO %d in the superframe before the pulse at line %d' % (
+                    pulse['car'], len(found), pulse['vno'], pulse['strobe'] + pulse['j']))
+                continue
+            result = found[0] - reference
+            low.update(range(pulse['j'] + 1 - result, pulse['j'] + pulse['clocks'] + 1 - result))
+        if not low:
+            return
+        self.notes.append('%d carrier pulses hold EN low from %+d to %+d clocks of the result' % (
+            len(pulses), min(low), max(low)))
+        missed = [k for k in range(PULSE_COVER[0], PULSE_COVER[1] + 1) if k not in low]
+        if missed:
+            self.fail('no carrier pulse holds EN low in clocks %s of the result' % ' '.join('%+d' % k for k in missed))
 
     # QUOTAS
 
@@ -1177,6 +1265,7 @@ def main():
         outcomes[options[0] if len(options) == 1 else 'open'] = outcomes.get(
             options[0] if len(options) == 1 else 'open', 0) + 1
     checker.check_events()
+    checker.check_pulses()
     per_vno = [sum(1 for r in checker.good if r['vno'] == v) for v in range(8)]
     checker.notes.append('records per VNO %s' % ' '.join(str(count) for count in per_vno))
     codes_seen = sorted({(r['meta'].mod, r['meta'].code) for r in checker.good})

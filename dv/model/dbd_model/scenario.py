@@ -158,6 +158,10 @@ class Scenario:
     #                                                      next word lost)
     strobe_writes: list = field(default_factory=list)  # (phase, superframe, plan writes, j, before, script lines)
     strobe_enables: list = field(default_factory=list)  # (phase, superframe, carrier, j) of CAR_CTRL enables at P + j
+    carrier_pulses: list = field(default_factory=list)  # (phase, superframe, carrier, j, clocks) of disables at P + j,
+    #                                                      each enabled again `clocks` later
+    minimum_aborts: int = None        # END ABORT ends by a disable and overruns after admission that a checked run
+    #                                   must show, random_traffic.MIN_EVENTS unless given
 
 
 def uw_words(table):
@@ -1239,6 +1243,13 @@ def strobe_write(plan_model, script, when, strobes, action, late):
 
 # CARRIER DISABLES AND AIMED ENABLES
 
+def pulse_clocks(sc, number, strobes):
+    """The carrier pulses of a phase as (disable line, first line of the new epoch, carrier), as for an aimed
+    enable."""
+    return [(strobes[n] + j + 1, strobes[n] + j + clocks + 1, c)
+            for index, n, c, j, clocks in sc.carrier_pulses if index == number]
+
+
 def carrier_restarts(sc, strobes):
     """Per carrier, the disables of the last phase as (disable clock, first clock of the next epoch or None)."""
     last = len(sc.phases) - 1
@@ -1257,6 +1268,8 @@ def carrier_restarts(sc, strobes):
             # The enable takes effect at the end of its first access clock P + j, so the ddc takes the ADC line
             # of the next clock as sample 0 of the new epoch.
             changes.setdefault(c, []).append((strobes[n] + j + 1, 1))
+    for off, on, c in pulse_clocks(sc, last, strobes):
+        changes.setdefault(c, []).extend([(off, 0), (on, 1)])
     restarts = {}
     for c, events in changes.items():
         events.sort()
@@ -1315,6 +1328,9 @@ def run(sc, out):
         events += strobe_write_events(sc, number, strobes, 6 + len(sc.late_ops))
         events += [(strobes[n] + min(j, 0) - STROBE_LEAD, 6 + len(sc.late_ops) + len(sc.strobe_writes) + k,
                     ('enable', n, c, j)) for k, (index, n, c, j) in enumerate(sc.strobe_enables) if index == number]
+        first = 6 + len(sc.late_ops) + len(sc.strobe_writes) + len(sc.strobe_enables)
+        events += [(strobes[n] + j - STROBE_LEAD, first + k, ('pulse', n, c, j, clocks))
+                   for k, (index, n, c, j, clocks) in enumerate(sc.carrier_pulses) if index == number]
         controls = []
         late = {}
         for when, _, action in sorted(events):
@@ -1349,6 +1365,11 @@ def run(sc, out):
                 _, n, c, j = action
                 car = next(car for car in sc.carriers if car.index == c)
                 script.lines.append('WS %x %05x %08x %d 0' % (strobes[n], car_reg(c, CAR_CTRL), car_ctrl(car, 1), j))
+            elif action[0] == 'pulse':
+                _, n, c, j, clocks = action
+                car = next(car for car in sc.carriers if car.index == c)
+                script.lines.append('WP %x %05x %08x %08x %d %d' % (strobes[n], car_reg(c, CAR_CTRL), car_ctrl(car, 0),
+                                                                   car_ctrl(car, 1), j, clocks))
             else:
                 plan_model.clock = when
                 load_plan(sc, phase, action[1], script, plan_model, phase.swap_vnos)
@@ -1730,6 +1751,8 @@ from . import scen_overrun  # noqa: E402
 SCENARIOS.update(scen_overrun.SCENARIOS)
 from . import scen_meet  # noqa: E402
 SCENARIOS.update(scen_meet.SCENARIOS)
+from . import scen_disable  # noqa: E402
+SCENARIOS.update(scen_disable.SCENARIOS)
 
 
 def write_stages(out, back):
