@@ -21,6 +21,7 @@ rtl/det/dbd_det_taps.v
 rtl/det/dbd_det_metric.v
 rtl/det/dbd_det_corr.v
 rtl/det/dbd_det_div.v
+rtl/det/dbd_det_frac_rom.v
 rtl/det/dbd_det_peak.v
 rtl/det/dbd_det_acq.v
 rtl/det/dbd_det_samp.v

@@ -224,7 +224,14 @@ Otherwise the peak ``tau*`` is the candidate with the largest G, and the smalles
 With ``a = G(tau* - 1)``, ``b = G(tau*)``, ``c = G(tau* + 1)``, ``num = c - a`` and ``den = 2 (2b - a - c)``:
 
 * if ``den <= 0`` or ``2 |num| >= den``, the fraction is ``delta = sign(num) 128`` (0 when num = 0),
-* otherwise ``delta = sign(num) floor(256 |num| / den)``, from an 8-step restoring divider whose quotient is below 128.
+* otherwise ``delta = sign(num) F[q]``, where ``q = floor(256 |num| / den)`` comes from an 8-step restoring divider and is below 128.
+
+Near its peak, G follows the fourth power of the pulse at the matched filter output, which is much flatter over one sample than a parabola.
+The parabola therefore reads the offset short, 0.15 sample for a burst 0.3 sample off the grid, and the table F maps its quotient back to the offset.
+With the raised cosine ``p(t) = sin(pi t) cos(pi b t) / (pi t (1 - (2 b t)^2))`` of roll-off b = 0.25 (t in symbols), and ``phi(x)`` the parabola fraction of ``g(tau) = p((tau - x) / 2)^4`` at tau = -1, 0 and 1, ``F[0] = 0`` and ``F[q]`` for q = 1 .. 127 is ``round(256 x)`` for the x in [0, 1/2] with ``phi(x) = (q + 1/2) / 256``.
+The roll-offs 0.20 and 0.35 would change no entry by more than 2, so one table serves every carrier.
+A constant added to G, such as the noise floor, cancels in num and den, so the table holds at every Es/N0.
+``scripts/gen_det_frac.py`` writes the table from the model.
 
 The detected burst starts at ``n_det = p0 + tau*`` with timing ``det_bst_timing = 256 tau* + delta`` (1/256 sample) and preamble position ``pos_0 = 2^16 n_det + 256 delta`` (2^-16 sample).
 ``E(c)`` becomes ``n_det + 2 L0``. The window's fields, ``n_det``, ``pos_0`` and the timing go to the carrier's burst slot, which holds one burst until the symbol stream starts it.

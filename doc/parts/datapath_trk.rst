@@ -190,7 +190,7 @@ The estimator above leaves two small biases. The noise sum has ``2 (n - k)`` rea
 The mean in dB of a spread estimate reads low by about ``s^2 / 8.69`` dB for a spread of ``s`` dB, at most -0.09 dB at 0 dB.
 A block phase also costs the estimate a degree of freedom, so its spread is about ``sqrt(n / (n - k))`` times the bound at high Es/N0, 1.12 times for the QPSK burst of N = 6,144 with L0 = 32.
 
-The bounds apply to bursts with white Gaussian noise, a constant carrier phase and a constant frequency offset within half of the lre estimator range, whose header is decoded correctly.
+The bounds apply to bursts with white Gaussian noise, a constant carrier phase and a constant frequency offset within half of the lre estimator range, at any timing against the matched filter's sample grid, whose header is decoded correctly.
 Phase noise and frequency drift are not covered.
 
 Phase tracking

@@ -1,4 +1,4 @@
-// Peak of the window metric and the parabola terms of its fractional timing, with the divider.
+// Peak of the window metric and its fractional timing, from the parabola quotient and the offset table.
 module dbd_det_peak (
     input  wire        clk,
     input  wire        rst_n,
@@ -126,7 +126,9 @@ module dbd_det_peak (
 
   assign frac_clamp = f6_clamp;
 
-  // DIVIDER
+  // DIVIDER AND OFFSET TABLE
+  wire [7:0] quotient;
+
   dbd_det_div u_div (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -134,7 +136,12 @@ module dbd_det_peak (
       .dividend(f4_abs),
       .divisor (f4_den2),
       .done    (div_done),
-      .quotient(div_q)
+      .quotient(quotient)
+  );
+
+  dbd_det_frac_rom u_frac (
+      .quotient(quotient),
+      .fraction(div_q)
   );
 
 endmodule

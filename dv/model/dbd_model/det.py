@@ -1,3 +1,4 @@
+import math
 from dataclasses import dataclass, field
 from fractions import Fraction
 
@@ -76,13 +77,50 @@ def metric(ri, rq, n0, m, eta):
     return g, t
 
 
+# PEAK FRACTION
+
+FRACTION_ROLLOFF = 0.25
+
+
+def _raised_cosine(t):
+    if t == 0.0:
+        return 1.0
+    beta = FRACTION_ROLLOFF
+    return math.sin(math.pi * t) / (math.pi * t) * math.cos(math.pi * beta * t) / (1.0 - (2.0 * beta * t) ** 2)
+
+
+def parabola_fraction(offset):
+    """Parabola fraction of G(tau) = p((tau - offset) / 2)^4 at tau = -1, 0, 1, p the raised cosine."""
+    a, b, c = (_raised_cosine((tau - offset) / 2.0) ** 4 for tau in (-1, 0, 1))
+    return (c - a) / (2.0 * (2.0 * b - a - c))
+
+
+def fraction_table():
+    """F[q], the offset in 1/256 sample whose parabola fraction is (q + 1/2) / 256, F[0] = 0."""
+    table = [0]
+    for q in range(1, 128):
+        target = (q + 0.5) / 256.0
+        low, high = 0.0, 0.5
+        for _ in range(60):
+            middle = (low + high) / 2.0
+            if parabola_fraction(middle) < target:
+                low = middle
+            else:
+                high = middle
+        table.append(int(math.floor(256.0 * (low + high) / 2.0 + 0.5)))
+    return table
+
+
+F = fraction_table()
+
+
 def fraction(a, b, c):
     num = c - a
     den = 2 * (2 * b - a - c)
     sign = (num > 0) - (num < 0)
     if den <= 0 or 2 * abs(num) >= den:
         return sign * 128
-    return sign * ((256 * abs(num)) // den)
+    return sign * F[(256 * abs(num)) // den]
 
 
 @dataclass
