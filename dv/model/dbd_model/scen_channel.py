@@ -95,7 +95,89 @@ def ship_motion_fade():
     return _ship_scenario('ship_motion_fade', FADE_ESNO)
 
 
+# BURSTS OFF THE SAMPLE GRID
+
+OFF_GRID_ESNO = 15.0
+OFF_GRID_RATE = 10e6
+OFF_GRID_SLOT = 720             # symbols, the longest burst being 8PSK with L0 = 96 (672 symbols)
+OFF_GRID_SLOTS = 10             # per carrier and superframe
+PSK8_R23 = (1 << 16) | (2 << 2) | 1
+APSK16_R34 = (1 << 16) | (3 << 2) | 2
+ESNO_BIAS_LIMIT = 0.25          # tracking note, Accuracy of the burst estimate
+
+
+def mf_count_at(clock):
+    """mf sample count, fractional, at which a symbol centred on ADC line `clock` of the epoch lies.
+
+    On a 10 Msym/s carrier, sample n is centred on line 4 n - 78: one halfband stage (output k centred on
+    input 2k - 8), a Farrow step of 2 whose fraction stays 0 (output k is ddc sample 2k - 1) and the RRC
+    centre 16 outputs back.
+    """
+    return (clock + 78) / 4.0
+
+
+def grid_timing(offset):
+    """Impairment.timing, within a quarter symbol, that places a preamble `offset` samples after the mf grid.
+
+    A slot starts a multiple of 4 lines after the epoch's first line (SETTLE, whole superframes and 8 lines
+    a symbol), so the offset depends on the timing alone."""
+    from .scenario import SETTLE  # scenario imports this module
+    count = mf_count_at(SETTLE)
+    shift = (offset - (count - round(count))) / 2.0
+    return (shift + 0.25) % 0.5 - 0.25
+
+
+def _check_esno_off_grid(sc, outcomes, back):
+    lost = [(w.car, w.sfn, w.slot, outcome) for w, outcome in outcomes if outcome != 'record']
+    if lost:
+        raise ValueError('%s: model loses bursts %s' % (sc.name, lost))
+    errors = {}
+    for recs in back.records.values():
+        for rec in recs:
+            errors.setdefault(rec.carrier, []).append(rec.esno / 256.0 - OFF_GRID_ESNO)
+    every = [e for values in errors.values() for e in values]
+    bias = float(np.mean(every))
+    print('%s model: %d records, Es/N0 bias %+.2f dB (%s)' % (
+        sc.name, len(every), bias, ', '.join('L0 = %d: %+.2f dB over %d' % (
+            sc.carriers[car].l0, float(np.mean(values)), len(values)) for car, values in sorted(errors.items()))))
+    if abs(bias) > ESNO_BIAS_LIMIT:
+        raise ValueError('%s: Es/N0 bias %+.2f dB is outside +/-%.2f dB' % (sc.name, bias, ESNO_BIAS_LIMIT))
+
+
+def esno_off_grid():
+    """Two 10 Msym/s carriers, one with L0 = 32 and one with L0 = 96, each like a terminal locked to the
+    network clock: 20 bursts at 15 dB, each 0.28 to 0.34 sample before or after the matched filter's sample grid,
+    8PSK rate 2/3 and 16APSK rate 3/4 (ring ratio 2.5 and 3.19) at N = 1536, with offsets within a quarter of
+    the lre range. The noise is white over (1 + roll-off) times the symbol rate around each carrier, so the
+    Es/N0 at the matched filter output is the channel's, and the model checks the mean bias of the records."""
+    from .scenario import Phase, Scenario, Transmit, Vno  # scenario imports this module
+    rng = gen.rng_for('esno_off_grid/impairments')
+    level = 3000.0
+    sigma = channel.sigma_for(OFF_GRID_ESNO, level, OFF_GRID_RATE)
+    carriers = [gen.Carrier(index=c, rate=OFF_GRID_RATE, centre=centre, rolloff=1, uwsel=c + 1, l0=l0, win=16,
+                            loop=0xA5, amplitude=level) for c, (centre, l0) in enumerate(((-20e6, 32), (20e6, 96)))]
+    vnos = [Vno(v, ring_base=0x10000000 + 0x100000 * v, ring_log2=5, ring_stride=4, plan_base=32 * v, plan_cap=16)
+            for v in range(2)]
+    modcods = {1: PSK8_R23, 2: APSK16_R34 | (80 << 6), 3: APSK16_R34 | (102 << 6)}
+    slots = [gen.Slot(c, c, 16 + OFF_GRID_SLOT * k, OFF_GRID_SLOT - 20, 0x0E) for c in range(2)
+             for k in range(OFF_GRID_SLOTS)]
+    sends = []
+    for _ in range(2):
+        superframe = []
+        for slot in slots:
+            offset = float(rng.uniform(0.28, 0.34)) * float(rng.choice((-1, 1)))
+            span = OFF_GRID_RATE / (carriers[slot.carrier].l0 // 2 + 1) / 4
+            impairment = channel.Impairment(esno_db=OFF_GRID_ESNO, freq_hz=float(rng.uniform(-span, span)),
+                                            phase=float(rng.uniform(0, 2 * np.pi)), timing=grid_timing(offset))
+            superframe.append(Transmit(modcod_index=int(rng.integers(1, 4)), impairment=impairment))
+        sends.append(superframe)
+    phase = Phase(superframe_symbols=OFF_GRID_SLOTS * OFF_GRID_SLOT + 40, plans=[slots, slots], sends=sends)
+    return Scenario('esno_off_grid', carriers, vnos, modcods, [2, 3], [phase], noise_sigma=sigma, noise_band=1.25,
+                    target=('esno', int(round(100 * OFF_GRID_ESNO))), check=_check_esno_off_grid)
+
+
 SCENARIOS = {
     'ship_motion': ship_motion,
     'ship_motion_fade': ship_motion_fade,
+    'esno_off_grid': esno_off_grid,
 }

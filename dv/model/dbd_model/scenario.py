@@ -134,6 +134,7 @@ class Scenario:
     eta: int = 0x4000
     dmax: int = 3
     noise_sigma: float = 1000.0
+    noise_band: float = 4.0           # noise bandwidth around each carrier, in symbol rates
     reset_after: float = None         # symbols after the first strobe of a phase at which RST comes
     reset_clocks: int = 20
     reset_accesses: list = field(default_factory=list)  # per reset: (kind, clock, address, data) of the access after it
@@ -1381,7 +1382,7 @@ def run(sc, out):
         strobe[strobes] = 1
         # a phase cut short by a reset stops its transmitters too, so no burst overlaps the next phase
         synthesize(sc, phase, timeline, rng, code_table, uw_table, first_valid, strobes, end_valid)
-    bands = [(c.centre, 4 * c.rate) for c in sc.carriers]
+    bands = [(c.centre, sc.noise_band * c.rate) for c in sc.carriers]
     timeline = channel.add_band_noise(timeline, sc.noise_sigma, bands, rng)
     adc_i, adc_q = channel.to_adc(timeline)
     adc_i[valid == 0] = 0
