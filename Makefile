@@ -63,6 +63,7 @@ coverage:
 model:
 	PYTHONPATH=dv/model python3 dv/model/measure_freq.py
 	PYTHONPATH=dv/model python3 dv/model/measure_ldpc.py
+	PYTHONPATH=dv/model python3 dv/model/measure_esno_timing.py --jobs 2
 
 # MUTANTS
 # A unit joins the list in the landing where its own tests first pass.

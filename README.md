@@ -66,7 +66,7 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 | `make coverage` | line, branch and cover-point report of the last `make test` |
 | `make formal` | SymbiYosys proofs of the scheduler and output units |
 | `make mutants` | the 30 faults of `dv/mutants.tsv`, each run against its test |
-| `make model` | frequency target and decoding loss on the model |
+| `make model` | frequency target, decoding loss and the Es/N0 bias of bursts at any timing on the model |
 | `make synth` | Yosys and OpenSTA on every unit and the whole block at full size, and fails on a Yosys warning that `syn/elab_waivers.txt` and `syn/flow_waivers.txt` do not waive |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit or sub-unit |
 | `make pnr_report` | the layout table below from the finished runs of `LAYOUT_UNITS`, and fails on a warning of their synthesis logs without a waiver |
