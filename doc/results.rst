@@ -82,6 +82,12 @@ The requirement targets are measured by ``make test``, except the decoding loss,
    * - Es/N0 estimate (specification): bias within +/-0.25 dB and spread at most 1.25 times the Cramer-Rao bound, 0 to 15 dB, QPSK, 8PSK and 16APSK, N = 1,536 and 6,144, L0 = 32 and 96
      - ``make test`` (``dv/model/measure_esno.py``)
      - Met at all 72 points: bias -0.07 to +0.12 dB, spread 0.93 to 1.23 times the Cramer-Rao bound (200 bursts a point, section Es/N0 estimate).
+   * -
+     - ``make model`` (``dv/model/measure_esno_timing.py``)
+     - Bias met at all 168 points through ddc, mf and det with bursts 0 to 0.5 sample off the sample grid: -0.18 to +0.23 dB (N = 1,536, 100 bursts a point, section Bursts off the sample grid).
+   * -
+     - ``make test`` (``top esno_off_grid``)
+     - 40 records bit-exact, bias -0.05 dB at 15 dB with every burst 0.28 to 0.34 sample off the grid.
 
 Isolation is measured in two scenarios.
 Within the 24 Msym/s aggregate, B cannot both fill half the decoder and pass every CRC while A is over capacity at the cap.
@@ -218,6 +224,87 @@ The ship-motion unit seeds of trk (``make test``, ``unit trk heave_and_roll`` an
      - -1 to 5 dB
      - +0.01
      - 0.79
+
+Bursts off the sample grid
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ideal front end above takes every symbol at its centre, so it cannot show how det times the preamble.
+``make model`` (``dv/model/measure_esno_timing.py``) therefore sends each burst through the model's channel, ddc, mf, det, lre and trk, on one carrier at 10 Msym/s with the three roll-offs drawn at random.
+The bursts are QPSK rate 1/2, 8PSK rate 2/3 and 16APSK rate 3/4 (ring ratio 2.5 to 3.2) of N = 1,536, with L0 = 32 and 96 and frequency offsets within a quarter of the lre range.
+Each burst is placed a set offset before or after the matched filter's sample grid, or anywhere over the sample.
+The noise is white over 1.25 times the symbol rate, which leaves the Es/N0 at the matched filter output within 0.02 dB of the channel's.
+Wider noise is folded into the band by the Farrow's decimation, which costs 2.1 dB on this carrier at 4 times the symbol rate.
+The timing error is the timing field against the true preamble start, with the sign of the offset, so a negative error lies toward the grid.
+
+The run on commit ``eedc827`` (the peak fraction table of the detection note) took 753 s on 2 workers with 100 bursts a point and passed.
+The det of the commit before it, which took the parabola fraction as the offset, was run at 10 and 15 dB with 60 bursts a point and failed 17 of 42 and 29 of 42 points.
+The bias at 15 dB, over the three modulations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (sample)
+     - Parabola, L0 = 32
+     - Parabola, L0 = 96
+     - Table, L0 = 32
+     - Table, L0 = 96
+     - Timing error, parabola
+     - Timing error, table
+   * - 0
+     - -0.01 to +0.09
+     - +0.07 to +0.11
+     - +0.03 to +0.06
+     - +0.02 to +0.09
+     - -0.005 to +0.002
+     - -0.012 to +0.002
+   * - 0.1
+     - -0.14 to -0.05
+     - -0.19 to -0.07
+     - +0.00 to +0.05
+     - +0.03 to +0.09
+     - -0.064 to -0.057
+     - -0.005 to +0.005
+   * - 0.2
+     - -0.63 to -0.51
+     - -0.81 to -0.64
+     - -0.07 to +0.05
+     - -0.05 to +0.01
+     - -0.119 to -0.114
+     - -0.008 to +0.002
+   * - 0.3
+     - -1.01 to -0.70
+     - -1.20 to -1.00
+     - -0.08 to -0.00
+     - -0.07 to +0.01
+     - -0.150 to -0.141
+     - -0.004 to +0.004
+   * - 0.4
+     - -0.90 to -0.81
+     - -1.18 to -1.03
+     - -0.16 to -0.08
+     - -0.13 to -0.07
+     - -0.140 to -0.133
+     - -0.003 to +0.001
+   * - 0.5
+     - -0.47 to -0.40
+     - -0.30 to -0.13
+     - -0.18 to -0.12
+     - -0.16 to -0.06
+     - -0.013 to +0.014
+     - -0.003 to +0.003
+   * - Uniform
+     - -0.58 to -0.46
+     - -0.79 to -0.51
+     - -0.06 to -0.01
+     - -0.11 to -0.05
+     - -0.104 to -0.082
+     - -0.005 to +0.002
+
+With the table, the bias lies within -0.06 to +0.23 dB at 0 dB, -0.11 to +0.11 dB at 5 dB and -0.18 to +0.14 dB at 10 dB.
+The remaining loss at 0.4 and 0.5 sample comes from the cubic interpolator, whose error between the samples of a 2-sample-per-symbol signal limits a noiseless burst to about 30 dB.
+At 0 dB, det finds no peak above its threshold in 13 to 68 bursts for every 100 estimated, most at 0.4 and 0.5 sample, and those bursts are drawn again.
+The ``esno_off_grid`` scenario holds two such carriers, with 20 bursts each at 15 dB, 0.28 to 0.34 sample off the grid.
+Its records read -0.05 dB on average (+0.13 dB with L0 = 32 and -0.23 dB with L0 = 96), against -0.87 dB with the parabola fraction.
 
 Decoding loss
 -------------
