@@ -90,6 +90,9 @@ repair_and_time() {
     return
   fi
   echo "$name ${area#AREA } ${line#SETUP } ${hold#HOLD }" >"$out/summary.txt"
+  if [ "$name" != top ] && ! grep -qx 'PORTS outputs through logic without a budget: none' "$log"; then
+    echo "FAIL $name: $(grep '^PORTS ' "$log" || echo "no output port check, see $log")" >>"$out/summary.txt"
+  fi
 }
 
 # Digest of the RTL a netlist is made from, so the block and the gate-level runs refuse a netlist
@@ -172,7 +175,8 @@ synth_block() {
     models+=" build/synth/$unit/model.lib"
   done
   if ! SYNTH_UNIT_MODELS=$models step "$out" models sta -no_init -exit syn/block_models.tcl >"$out/models.log" 2>&1 ||
-    ! grep -q '^MODELS_SETUP ' "$out/models.log" || ! grep -q '^MODELS_HOLD ' "$out/models.log"; then
+    ! grep -q '^MODELS_SETUP ' "$out/models.log" || ! grep -q '^MODELS_HOLD ' "$out/models.log" ||
+    ! grep -q '^MODELS_RESET ' "$out/models.log"; then
     echo "FAIL top: timing against the unit models, see $out/models.log" >"$out/summary.txt"
     return
   fi
@@ -220,7 +224,7 @@ for unit in "${units[@]}"; do
   lines=$(cat "build/synth/$unit/summary.txt" 2>/dev/null || echo "FAIL $unit: no result")
   echo "$lines" | tee -a "$summary"
   # Hold is timed before clock-tree synthesis and hold repair, so only setup fails the run here.
-  case $lines in *FAIL* | *"setup_slack -"* | *"MODELS_SETUP slack -"*) status=1 ;; esac
+  case $lines in *FAIL* | *"setup_slack -"* | *"MODELS_SETUP slack -"* | *"MODELS_RESET slack -"*) status=1 ;; esac
 done
 # Worst failing setup paths of the block, one per endpoint: slack, start and end
 if [ $block = 1 ] && [ -s build/synth/top/failing.txt ]; then

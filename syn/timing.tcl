@@ -3,9 +3,10 @@
 set out $::env(SYNTH_OUT)
 set timing_start [clock seconds]
 
-# Resets are still unbuffered nets of high fanout before placement, so recovery and removal
-# are left to the layout run and only data pins are timed here.
-set sta_recovery_removal_checks_enabled 0
+# The reset nets are buffered by repair_design like any other net, so the release of every
+# flop is timed (recovery and removal) from the rst_n port of a unit or the synchronizer flop
+# of the block.
+set sta_recovery_removal_checks_enabled 1
 
 # UNIT GROUPS
 # The block netlist is flat, with the unit instance names kept as prefixes (u_det/...). Each
@@ -72,6 +73,26 @@ proc worst_path {delay args} {
   return [format "%.3f from %s to %s depth %d" [get_property $worst slack] \
     [get_full_name [get_property $worst startpoint]] \
     [get_full_name [get_property $worst endpoint]] $depth]
+}
+
+# OUTPUTS THROUGH LOGIC
+# An output of a unit driven through logic must have a budget of its own in constraint.sdc,
+# because the 30% budget at the far end assumes a flop on this side of the port.
+if {[llength $instances] == 0} {
+  set unbudgeted {}
+  foreach port [all_outputs] {
+    set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+    if {$name in $budget_outputs || $name in $unbudgeted} {
+      continue
+    }
+    foreach cell [get_fanin -to $port -only_cells] {
+      if {[get_full_name $cell] ne "" && ![regexp {^(sg13g2_(buf|inv|df|tie)|RM_)} [get_property $cell ref_name]]} {
+        lappend unbudgeted $name
+        break
+      }
+    }
+  }
+  puts "PORTS outputs through logic without a budget: [expr {[llength $unbudgeted] ? $unbudgeted : "none"}]"
 }
 
 set setup [worst_path max]
