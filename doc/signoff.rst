@@ -5,11 +5,13 @@ Sign-off
 Synthesis
 =========
 
-``make synth`` synthesizes every unit at full size with Yosys and times it with OpenSTA at the slow corner (1.08 V, 125 C) against its port budgets, which are 30% of the period on each side.
+``make synth`` synthesizes every unit at full size with Yosys and times it with OpenSTA at the slow corner (1.08 V, 125 C) against its port budgets (section Port budgets).
+Recovery and removal are timed with setup and hold, so the release of the reset is timed from the ``rst_n`` port of each unit to every flop (section Reset release).
+A unit fails when one of its outputs is driven through logic other than buffers and inverters and has no budget of its own in ``syn/constraint.sdc`` (the ``PORTS`` line of its ``sta.log``).
 Each unit netlist is also written as an OpenSTA timing model.
 The block is then timed in two ways:
 
-* Every path between units against the timing models of the eleven unit netlists (the model step, which ``SYNTH_BLOCK=models`` runs alone).
+* Every path between units against the timing models of the eleven unit netlists, and the reset from the synchronizer to every unit (the model step, which ``SYNTH_BLOCK=models`` runs alone).
 * The whole block, linked from the unit netlists with every path between units through the top-level wiring, repaired and timed under an address-space limit (``SYNTH_BLOCK_MEM_GB``, 18 GB).
 
 The target refuses a unit netlist older than its sources, and ``SYNTH_UNITS=top`` redoes the block only.
@@ -139,7 +141,7 @@ Hold repair runs only in ``make pnr``.
 
 The worst setup path of trk as a unit is the ``dmp_seg_ready`` port into the segment scheduler.
 The worst setup path of ldpc runs from the matrix macro output into the prefetch layer register.
-The worst setup path of hdr as a unit runs from the ``ldpc_dir`` input through the code directory check (DR-59) to the ``hdr_code_pend`` output, which the port budgets give 5 ns. In the block it has +3.73 ns against the ldpc model.
+The worst setup path of hdr as a unit runs from the ``ldpc_dir`` input through the code directory check (DR-59) to the ``hdr_code_pend`` output, which the port budgets give 3.75 ns.
 
 Timing limits
 -------------
@@ -172,11 +174,211 @@ A sub-unit run gives its ports the unit port budgets, which is pessimistic where
 The port budgets are measured from the clock at one flop of the design (``-reference_pin``), because the flop at the other end of a port sits on the same balanced clock tree.
 Measured from the clock port, as in the runs before the revision of commit ``5837981``, every input needed the depth of the tree as hold delay (4,949 hold endpoints in sch), and that delay then ate the setup budget of paths from an input to an output (Design review, DR-47).
 
-One port has its own budget, as a timing exception.
-The det sample buffer macro drives ``buf_rdata`` from its read port, and det_samp and det_acq load the word in the clock after the read, because a register between would lengthen the Gardner refill, whose loop has no spare clock.
-The macro alone takes 9.1 ns to its output at the slow corner, more than the 8.5 ns that a 30% output budget leaves.
-``syn/constraint.sdc`` therefore gives the loads 2.0 ns of the period (the output delay of ``buf_rdata`` in the det_buf run) and det_buf the rest (its input delay in the det_samp and det_acq runs).
-In the whole det unit (``make synth`` of this revision, no wires) the macro paths end in the det_samp window registers with +2.28 ns and in the det_acq FIFO with +2.53 ns, after 0.67 ns and 0.42 ns of logic.
+Port budgets
+------------
+
+A unit port gives the far side 30% of the period (3.75 ns) as its input or output delay.
+That bounds a path between two units only where a flop sits at one end of the port.
+Where logic drives a unit output and the unit at the far end also decodes it before its first flop, each of the two runs would allow itself 8.5 ns of the same clock.
+``syn/constraint.sdc`` therefore splits 12.25 ns (the period less the setup uncertainty) between the two designs at such a port, by an output delay on the driver and an input delay on the load that add up to it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Port
+     - Driver, output delay (ns)
+     - Load, input delay (ns)
+     - Reason
+   * - ``buf_rdata``
+     - det_buf, 2.00
+     - det_samp and det_acq, 10.25
+     - The sample buffer macro drives the port from its read port and takes 9.1 ns alone. A register between would lengthen the Gardner refill, whose loop has no spare clock.
+   * - ``hdr_code_pend``
+     - hdr, 4.75
+     - ldpc, 7.50
+     - The pending counts and the pass decision on ``ldpc_dir`` of the current header, into the locked term of the ldpc directory.
+   * - ``hdr_adm_valid``
+     - hdr, 8.50
+     - ldpc and sch, 3.75
+     - The queue level behind two gates, into the directory lookup of ldpc.
+   * - ``sch_vno_idle``
+     - sch, 8.50
+     - out, 3.75
+     - The compare of the used count, into the drain check of out.
+   * - ``dmp_wr_req``, ``dmp_wr_desc``, ``dmp_wr_word``, ``dmp_wr_data``
+     - dmp (dmp_stage in layout), 8.50
+     - sch, 3.75
+     - The write buffer select of dmp, into the page lookup of sch.
+   * - ``ldpc_wr_req``, ``ldpc_rd_req``, ``out_rd_req``
+     - ldpc and out, 8.50
+     - sch, 3.75
+     - The sch port arbiter turns the requests into grants in the same clock.
+   * - ``sch_dmp_gnt``, ``sch_ldpc_wgnt``, ``sch_ldpc_rgnt``, ``sch_out_gnt``
+     - sch, 5.00
+     - dmp, ldpc and out, 7.25
+     - Every grantee decodes its grant before a flop, so a request, the arbiter and the grantee share the clock (3.75, 3.5 and 5.0 ns).
+
+In the whole det unit the macro paths end in the det_samp window registers with +2.30 ns and in the det_acq FIFO with +2.53 ns, after 0.65 ns and 0.49 ns of logic.
+Every other port keeps 3.75 ns on both sides.
+``ldpc_dir`` keeps it too, because the directory flops of dbd_ldpc_cfg drive it straight, so hdr gets the rest of its 7.5 ns for the pass decision.
+
+We found these ports in the unit netlists of ``make synth``.
+In each unit we took the worst path of every port with OpenSTA, counted the cells on it other than buffers and inverters, and listed the inputs that reach an output without a flop.
+The paths between the listed ports were then timed against the unit models in the model step.
+The table gives the logic of each side and the slack in the block at the slow corner, without wires, on the sources of this revision.
+The driver column is the delay from the clock to the driver's output, and the load column is the share the load needs up to its flop, including the setup time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 12 12 12 18
+
+   * - Path
+     - Driver (ns)
+     - Through (ns)
+     - Load (ns)
+     - Slack in the block (ns)
+   * - hdr pending counts, ``hdr_code_pend``, ldpc locked term
+     - 4.13
+     -
+     - 3.51
+     - +4.61
+   * - ldpc directory flops, ``ldpc_dir``, hdr pass decision, ``hdr_code_pend``, ldpc locked term
+     - 0.36
+     - 2.16
+     - 3.51
+     - +6.22
+   * - ``hdr_adm_valid`` into ldpc
+     - 1.04
+     -
+     - 4.28
+     - +6.93
+   * - ``hdr_adm_valid`` into sch
+     - 1.04
+     -
+     - 1.56
+     - +9.65
+   * - ``sch_vno_idle`` into out
+     - 1.06
+     -
+     - 2.18
+     - +9.01
+   * - ``dmp_wr_req`` into sch
+     - 1.81
+     -
+     - 5.03
+     - +5.41
+   * - ``dmp_wr_word`` into sch
+     - 1.55
+     -
+     - 4.78
+     - +5.92
+   * - ``dmp_wr_desc`` into sch
+     - 1.55
+     -
+     - 3.47
+     - +7.23
+   * - ``dmp_wr_data`` into sch
+     - 1.87
+     -
+     - 0.70
+     - +9.68
+   * - ``dmp_wr_req`` through the arbiter to ``sch_dmp_gnt``, into dmp
+     - 1.81
+     - 0.18
+     - 1.89
+     - +8.37
+   * - ``dmp_wr_req`` through the arbiter to ``sch_ldpc_wgnt``, into ldpc
+     - 1.77
+     - 0.86
+     - 3.66
+     - +5.96
+   * - ``dmp_wr_req`` through the arbiter to ``sch_ldpc_rgnt``, into ldpc
+     - 1.77
+     - 1.19
+     - 2.49
+     - +6.80
+   * - ``dmp_wr_req`` through the arbiter to ``sch_out_gnt``, into out
+     - 1.77
+     - 1.94
+     - 1.36
+     - +7.18
+   * - ``ldpc_wr_req`` through the arbiter to ``sch_ldpc_wgnt``, into ldpc
+     - 0.37
+     - 0.88
+     - 3.66
+     - +7.34
+   * - ``ldpc_wr_req`` through the arbiter to ``sch_ldpc_rgnt``, into ldpc
+     - 0.36
+     - 1.20
+     - 2.49
+     - +8.20
+   * - ``ldpc_wr_req`` through the arbiter to ``sch_out_gnt``, into out
+     - 0.36
+     - 1.95
+     - 1.36
+     - +8.58
+   * - ``ldpc_rd_req`` through the arbiter to ``sch_ldpc_rgnt``, into ldpc
+     - 0.37
+     - 0.44
+     - 2.49
+     - +8.95
+   * - ``ldpc_rd_req`` through the arbiter to ``sch_out_gnt``, into out
+     - 0.36
+     - 1.20
+     - 1.36
+     - +9.33
+   * - ``out_rd_req`` through the arbiter to ``sch_out_gnt``, into out
+     - 1.32
+     - 0.58
+     - 1.36
+     - +8.99
+
+Every side fits its budget with at least 1.2 ns to spare, so no register was needed.
+The unit column of section Synthesis results was timed against the 30% budgets. Against the budgets above the five units have this setup slack in ``make synth`` (slow corner, no wires):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup (ns)
+     - Worst path
+   * - hdr
+     - +1.47
+     - ``ldpc_dir`` through the pass decision to ``hdr_code_pend``
+   * - ldpc
+     - +1.24
+     - ``hdr_code_pend`` through the locked term to the directory
+   * - sch
+     - +1.47
+     - ``ldpc_wr_req`` through the arbiter to ``sch_out_gnt``
+   * - dmp
+     - +1.81
+     - ``write_turn`` through the write buffer select to ``dmp_wr_data``
+   * - out
+     - +2.35
+     - ``fetch_need`` to ``out_rd_req``
+
+The boundary paths are covered by the layout runs of both ends, each against its own share, and by the model step of ``make synth``, which times their sum without wires.
+Neither holds the top-level wiring between the units.
+The budgets changed the constraints of the hdr, ldpc, sch, out and dmp_stage runs, whose rows in the README were made under the 30% budgets.
+``make pnr_report`` times every final layout against the current ``syn/constraint.sdc``, so it checks those runs against the new budgets when it reads them again.
+
+Reset release
+-------------
+
+``rst_n`` of the block goes only to the synchronizer (``dbd_rst_sync``), and its output flop drives the ``rst_n`` port of every unit, which resets every flop of the unit asynchronously.
+The release is timed in three parts:
+
+* In every unit, from ``rst_n`` to each flop against the port budget (3.75 ns late and 0.20 ns early), in ``make synth`` after ``repair_design`` has buffered the reset net like any other. With 3.75 ns at the port, the latest release reaches a flop at 4.85 ns in ddc and at 4.32 to 4.64 ns in the other units, and the removal slack is +0.72 ns or more.
+* In every layout run, with the same budget and the routed wires. OpenSTA checks recovery and removal unless told otherwise, and neither the flow nor ``syn/layout_check.tcl`` turns them off, so the slack columns of the layout table include them (path group ``asynchronous``).
+* In the model step, from the synchronizer flop to every unit pin. The unit models carry the recovery and removal of their flops as setup and hold at ``rst_n``, so the model step times the release through each unit without wires (+10.58 ns of recovery slack in ddc, the least, and +0.86 ns of removal slack in dmp). It also checks that the release reaches every unit pin between 0.20 and 3.75 ns after the clock, the bounds the unit runs assume, and prints the worst margin as ``MODELS_RESET``. On this revision the release reaches every pin at 0.34 ns, +3.41 ns inside the late bound and +0.14 ns inside the early one.
+
+The whole-block step of ``make synth`` times the release through the buffered block as well, and it has not been run since recovery and removal were turned on.
+The top-level reset net, with its 11 loads spread over the block, is in no layout run, like every other top-level net.
+The units laid out as sub-units (mf, det, lre, trk and dmp) give the ``rst_n`` port of each sub-unit the unit budget, so the reset wiring of the unit top between its port and its sub-units is in no run either.
+The layouts of reduced size (ddc, ldpc, sch, out, det_taps, det_interp, lre_buf, lre_corr and mf_rrc) hold smaller reset trees than the full units, so the full trees are timed without wires only.
+``make synth`` times the slow corner only. At the fast corner the synchronizer flop alone takes 0.15 ns to its output, less than the 0.20 ns that the unit runs assume at ``rst_n``, so removal at that corner rests on the top-level net adding the rest.
 
 Runs
 ----
