@@ -205,10 +205,11 @@ MACRO_HALO_out = 120 120
 export MACRO_PLACE_HALO = $(or $(MACRO_HALO_$(UNIT)),$(if $(filter $(UNIT),$(WIDE_MACRO_UNITS)),40 40,30 30))
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
-# ldpc's global route ended with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116), where the
-# run before on nearly the same netlist had none. The detailed router clears an overflow that small,
-# so ldpc goes on from a congested global route.
+# ldpc's global route ended with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116) after its
+# write-back change, where the run before had none, and the incremental route after power recovery
+# stops on any overflow. With upper layers at 20% to 3% of their capacity, ldpc keeps 85% of them
+# for signals instead of 80% (syn/fastroute.tcl).
 ifeq ($(UNIT),ldpc)
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+export GRT_UPPER_ADJUSTMENT = 0.15
 endif
 export USE_FILL = 1
