@@ -301,6 +301,7 @@ The bias at 15 dB, over the three modulations:
      - -0.005 to +0.002
 
 With the table, the bias lies within -0.06 to +0.23 dB at 0 dB, -0.11 to +0.11 dB at 5 dB and -0.18 to +0.14 dB at 10 dB.
+Over all modulations, offsets and both L0 of the same run, the worst mean error of the timing field is 0.071 sample at 0 dB, 0.027 at 5 dB, 0.011 at 10 dB and 0.012 at 15 dB, and its worst rms error 0.540, 0.125, 0.067 and 0.042 sample (L0 = 32 in each case), which meets the timing bound of the detection note from 5 dB up.
 The remaining loss at 0.4 and 0.5 sample comes from the cubic interpolator, whose error between the samples of a 2-sample-per-symbol signal limits a noiseless burst to about 30 dB.
 At 0 dB, det finds no peak above its threshold in 13 to 68 bursts for every 100 estimated, most at 0.4 and 0.5 sample, and those bursts are drawn again.
 The ``esno_off_grid`` scenario holds two such carriers, with 20 bursts each at 15 dB, 0.28 to 0.34 sample off the grid.

@@ -235,6 +235,7 @@ A constant added to G, such as the noise floor, cancels in num and den, so the t
 
 The detected burst starts at ``n_det = p0 + tau*`` with timing ``det_bst_timing = 256 tau* + delta`` (1/256 sample) and preamble position ``pos_0 = 2^16 n_det + 256 delta`` (2^-16 sample).
 ``E(c)`` becomes ``n_det + 2 L0``. The window's fields, ``n_det``, ``pos_0`` and the timing go to the carrier's burst slot, which holds one burst until the symbol stream starts it.
+The timing is the record's timing field. With white Gaussian noise, a constant phase and a frequency offset within a quarter of the lre range, its error against the true preamble start is within 0.05 sample on average and 0.15 sample rms from an Es/N0 of 5 dB up, at any timing of the burst against the sample grid and for L0 = 32 to 96. Below 5 dB its accuracy is free.
 The engine needs about ``2 L0 + 4W + 53`` clocks per window, or ``2 L0 + 4W + 19`` when nothing is detected.
 
 Symbol timing
