@@ -323,7 +323,7 @@ A row whose test is not written yet says so and is also listed in the README, se
    * - DR-62
      - A carrier disable of one clock restarts the carrier's epoch in the sample buffer. A burst detected before it and waiting in the burst slot started Collect afterwards on old-epoch positions, and a burst disabled during its estimate, header or admission wait reached its payload with the carrier enabled again. Both waited for words that the new epoch writes only after as long as the carrier had run before, with the burst's pages held (found by review).
      - serious
-     - The context keeps whether the carrier was disabled since the slot's detection and since the burst's start. The first drops the burst as 'carrier disabled' when it starts, and the second ends it with END ABORT when it enters its payload, before it reads a payload sample. A disable of a few clocks after the acquisition engine's last read of a window is still open (README, Known issues).
+     - The context keeps whether the carrier was disabled since the slot's detection and since the burst's start. The first drops the burst as 'carrier disabled' when it starts, and the second ends it with END ABORT when it enters its payload, before it reads a payload sample. A disable after the acquisition engine's last read of a window is DR-65.
      - det unit seeds ``short_disable_slot`` (one and three clocks, burst in the slot) and ``short_disable_header`` (one clock in the admission wait and in the header wait)
    * - DR-63
      - A code loaded at run time has C_K = 13, so its last write-back word holds one column. The read of column 11 completes word 1 and, one clock later, the read of column 12 completes word 2, both while the write request is low. Word 1's request rises in the next clock, dmp holds the LLR buffer port, and word 2 then loads the write registers over word 1, which is never written. The record carries CRC_OK with payload bytes 48 to 95 not decoded.
@@ -335,3 +335,23 @@ A row whose test is not written yet says so and is also listed in the README, se
      - minor
      - AXI_IDLE is reset to 1, because nothing is outstanding in reset.
      - top-level ``reset_values_first_access`` (STATUS, ID and every VNO_STATUS read with the access phase in clock 3 after a power-on and after resets in mid-traffic; fails without the fix on STATUS)
+   * - DR-65
+     - One carrier at 10 Msym/s with a burst in every superframe. CAR_CTRL.EN is low for 3 to 8 clocks after the acquisition engine's last read of a window, while the correlator drains and the peak, fraction and division run. The engine tested the enable only during its reads, so the result wrote the burst slot and E(c) from the old epoch, the next superframe's burst ended as 'plan conflict' or 'header error', and 9 of 24 pulses lost a later burst (run confirmed).
+     - serious
+     - The engine keeps a flag of any disable from the pick on, and a DETECT or NO_DETECT found with it set leaves as 'carrier disabled' without writing the slot or E(c). A disable in the clock of the result is left to the burst slot, which drops the burst when it starts. The rule of the detection note covers every clock of the window.
+     - det unit seed ``disable_in_result`` (pulses in the drain, the fraction step and the division; fails without the fix, and checker property ``a_slot_of_one_epoch`` fires); top-level ``disable_at_acq_result`` (40 pulses of 3 to 8 clocks from 49 clocks before the estimated result to 34 after, each next burst's record required; 9 of 40 lost without the fix)
+   * - DR-66
+     - A one-clock disable in the clock before a head window is prepared marked its marker entry missed a clock too late for the head, so the window kept the old epoch's marker, searched new-epoch samples and detected, and the real window was a plan conflict. Separately, the two-word sample window of a carrier kept its words after a burst ended, and a burst of a later epoch whose first word had the same index built its first PRE symbol from old-epoch words (found while auditing DR-65, run confirmed).
+     - serious
+     - The prepared window takes the disable itself as missed, and the sample window is emptied whenever its carrier computes no symbols.
+     - det unit seeds ``disable_at_marker`` and ``window_after_disable`` (each fails without its fix)
+   * - DR-67
+     - One carrier at 10 Msym/s. 150 to 550 clocks after a burst's last header symbol, CAR_CTRL is written with EN = 0, then with EN = 0, L0 70 to 68 and UWSEL 3 to 0, then with EN = 1. The burst past its PRE run read L0 and UWSEL live, took its header at the new length and ended as 'header error' or 'header mismatch' instead of 'overrun' or 'carrier disabled' (run confirmed).
+     - serious
+     - The burst context copies L0 and UWSEL at the burst start, and the PRE run, the header sends, the phase counts and ``det_bst_l0`` use the copy. W, FDELAY and LOOP need no copy, because a window copies W at its pick and any disable ends a burst before a symbol of the new settings is sent.
+     - det unit seed ``l0_rewrite_past_pre`` (fails without the fix on checker property ``a_header_length``); top-level ``car_ctrl_rewrite_in_flight`` (21 write offsets from 150 to 550 clocks; 9 end as 'header error' without the fix); checker property ``a_preamble_length``
+   * - DR-68
+     - Bursts at 15 dB placed 0.3 sample off the matched filter's sample grid read their Es/N0 0.7 to 1.2 dB low. Near its peak the correlation metric follows the fourth power of the pulse, which is flatter than a parabola, so the parabola fraction read the offset about half short (0.15 for 0.3 sample), the preamble and header were taken off the symbol centre, and their intersymbol interference entered the known-symbol sums of the Es/N0 estimate as noise. The earlier measurement fed the estimator symbol-spaced samples and could not show it.
+     - serious
+     - The divider quotient indexes a 128-entry constant table that maps the parabola fraction back to the offset (``scripts/gen_det_frac.py``), after the quotient register, so the engine's clock count is unchanged.
+     - ``make model`` (``measure_esno_timing.py``, 168 points from 0 to 15 dB, every modulation, L0 = 32 and 96, offsets 0 to 0.5 sample, bias -0.18 to +0.23 dB); top-level ``esno_off_grid`` (40 records 0.28 to 0.34 sample off the grid, mean bias checked within +/-0.25 dB; -0.87 dB without the table)
