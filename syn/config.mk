@@ -208,8 +208,10 @@ export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 # ldpc's global route ended with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116) after its
 # write-back change, where the run before had none, and the incremental route after power recovery
 # stops on any overflow. With upper layers at 20% to 3% of their capacity, ldpc keeps 85% of them
-# for signals instead of 80% (syn/fastroute.tcl).
+# for signals instead of 80% (syn/fastroute.tcl, sourced again before global routing, because the
+# floorplan step keeps the adjustments it set).
 ifeq ($(UNIT),ldpc)
 export GRT_UPPER_ADJUSTMENT = 0.15
+export PRE_GLOBAL_ROUTE_TCL = $(SRC_ROOT)/syn/fastroute.tcl
 endif
 export USE_FILL = 1
