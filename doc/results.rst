@@ -2,8 +2,8 @@ Results
 =======
 
 Every figure below names the make target that measured it.
-The CI figures are of commit ``82672c7`` (section CI run), whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
-The throughput and isolation figures are of that CI run. The other requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged in that CI run.
+The CI figures are of commit ``994cd34`` (section CI run), whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
+The throughput and isolation figures are of the CI run of commit ``82672c7``, whose RTL differs from this revision in the fixes DR-63 to DR-68, and their scenarios pass unchanged in the CI run of ``994cd34``. The other requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged in that CI run.
 Between ``5837981`` and ``e2c8c7b`` (section CI time), trk fetches its estimate sums at the CORDIC output with every trk seed bit-exact, ldpc takes a min-sum offset per layer with the eight codes that keep offset 1 decoding as before (DR-57), and the random scenarios aim headers to force overruns after admission.
 Where this note says "the revision before", it means the revision before the one of commit ``5837981``.
 Synthesis, layout and the gate-level checks have their own note (Sign-off).
@@ -12,9 +12,9 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``82672c7``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
-It was green in about 2,460 s, or 41 minutes.
-The commits after ``82672c7`` change documents, layout settings and one set-up function of the model (the two-entry ring of ``meet_cons_at_prod`` and ``meet_axi_stop_at_awvalid``), whose model outputs for both scenarios we compared before and after and found identical.
+We ran it on a clean clone of commit ``994cd34``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
+It was green in about 2,820 s, or 47 minutes.
+The commits after ``994cd34`` change documents and layout settings only.
 
 .. list-table::
    :header-rows: 1
@@ -25,24 +25,24 @@ The commits after ``82672c7`` change documents, layout settings and one set-up f
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros, and ``sw/dbd_regs.h`` compiles and agrees with the register map of the model (40 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros, and ``sw/dbd_regs.h`` compiles and agrees with the register map of the model (41 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (23 s).
+     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (20 s).
    * - Tests
      - ``make test``
-     - All 192 entries of ``dv/tests.txt`` pass (130 unit and back-end runs with the ``meet_*`` benches, 58 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (1,905 s).
+     - All 203 entries of ``dv/tests.txt`` pass (136 unit and back-end runs with the ``meet_*`` benches, 63 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (2,215 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 99.0% of lines (8,104 of 8,187) and 98.3% of branches (3,862 of 3,927), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 23 of 23 unit checker cover points are hit (7 s).
+     - 99.0% of lines (8,250 of 8,330) and 98.5% of branches (4,000 of 4,062), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 23 of 23 unit checker cover points are hit (10 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass (235 s). The dispatch wait bound (2 VNOs), the record order (2 VNOs, 8 descriptors) and the codeword exit with its page counts (2 VNOs, 6 pages, 8 descriptors) are proved by k-induction, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (294 s). The dispatch wait bound (2 VNOs), the record order (2 VNOs, 8 descriptors) and the codeword exit with its page counts (2 VNOs, 6 pages, 8 descriptors) are proved by k-induction, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (232 s).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (234 s).
 
-On commit ``d93f0db`` the same run beside three layout runs was green in 2,114 s with 178 entries, on commit ``a7d84e1`` beside three layout runs and the whole-block gate-level test was green in 2,635 s with 173 entries, on commit ``815d522`` beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
+On commit ``82672c7`` the same run beside three layout runs was green in 2,460 s with 192 entries, on commit ``d93f0db`` beside three layout runs was green in 2,114 s with 178 entries, on commit ``a7d84e1`` beside three layout runs and the whole-block gate-level test was green in 2,635 s with 173 entries, on commit ``815d522`` beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -418,9 +418,9 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 192 entries: 130 unit lines (90 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 58 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 203 entries: 136 unit lines (96 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 63 top-level scenarios and 4 model scripts.
 
-The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 58 top-level scenarios.
+The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 63 top-level scenarios, except the outcomes that a scenario leaves to the checking mode or checks by register reads (``car_ctrl_rewrite_in_flight`` reads the drop counters of its VNO 1).
 Every default code appears in the records of the random top-level scenarios.
 ``dv/top/run_buses.sh`` compares every bus between units for one scenario and is not part of ``make test``.
 
@@ -489,7 +489,10 @@ In every cut epoch the first burst is held past its PRE run by a late header or 
 The held burst must end with END ABORT before any PAY symbol, the waiting burst must be dropped as ``CAR_DISABLED`` on ``det_evt1`` with no burst context, and the bursts of the last epoch must complete.
 Both seeds passed, and vectors that expected the behaviour before the fix failed: the waiting bursts starting Collect failed on an unexpected burst context, and one PAY symbol ahead of END ABORT failed on the END symbol.
 The vectors of the other det seeds are unchanged by the model rules these seeds needed.
-A disable after the engine's last read of a window, while the metric is computed, is not decided by the det note, so the model refuses windows within 2,000 clocks of a disable and no seed places one there.
+The det note decides a disable at any clock of a window, but gives the engine's clocks per window only approximately. The det bench therefore drops a window whose carrier is disabled between the write of its span and its estimated result (``2 L0 + 4W + 53`` clocks, with a slack of 16 clocks that the specification does not give).
+``disable_in_result`` places three pulses of 3 to 8 clocks in the correlator drain, the fraction step and the division, ``disable_at_marker`` a one-clock disable in the clock after a marked sample, and ``window_after_disable`` a burst of a new epoch whose first buffer word has the index of the last word of the epoch before.
+``l0_rewrite_past_pre`` (2.5 Msym/s) rewrites L0 from 70 to 68 and UWSEL from 3 to 0 in a disable during the estimate wait and during the header sends, and expects END ABORT with a header of the length the burst started with.
+Each of the four seeds failed on the RTL before its fix.
 
 Three top-level scenarios reset the block in mid traffic.
 In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the second burst, while the write responses of the first burst's record are held back, and the superframes after it are checked as in any scenario.
@@ -497,6 +500,7 @@ In ``reset_mid_traffic`` the reset comes 16 symbols into the preamble of the sec
 Clock 1 is the first clock with ``rst_n`` high.
 In ``reset_first_access`` the access phase starts in clock 3, the first clock in which ``pready`` can rise, and in ``reset_first_setup`` the setup phase is in clock 3 and the access phase starts in clock 4.
 The testbench checks that ``pready`` is low in clocks 1 and 2 after every reset, that the access phase starts in the aimed clock, and that ``pready`` rises in the second clock of the access phase without PSLVERR.
+``reset_values_first_access`` reads, with the access phase in clock 3, ``STATUS`` after the power-on reset, ``STATUS`` after a reset while VNO 1 holds pages and its write responses are held back, VNO 1's ``VNO_STATUS`` after a second such reset, and ``ID`` and the other seven ``VNO_STATUS`` after eight more resets, each against its reset value (1,060 checks). With AXI_IDLE reset to 0, as before its fix, STATUS read 0 after every reset.
 
 ``carrier_reenable_traffic`` (``dv/model/dbd_model/scen_control.py``) disables carrier 0 twice in traffic and enables it again each time with a write aimed at a strobe, while carrier 1 carries two bursts in every superframe.
 Both carriers run at 1 Msym/s, with slots at symbols 16 and 1,000 of a 2,000-symbol superframe.
@@ -567,6 +571,17 @@ By the det note (Datapath, section Markers) the marker entry then stays missed, 
 Carrier 1 has two records in every superframe, and VNO 1 has no 'plan conflict' drop.
 The run passed with 1,003 checks (``scripts/run_top.sh carrier_enable_at_strobe``, 154 s of simulation).
 A copy of the model that kept the windows of superframe 3 waiting at the head of the queue, with no 'carrier disabled' drop, failed on the four 'carrier disabled' reads from the end of superframe 3 on and on the final statistics.
+
+``disable_at_acq_result`` (``scen_disable.py``) holds one 10 Msym/s carrier with L0 = 64, W = 2 and one clean QPSK or 8PSK burst of N = 1,536 in every superframe, at slot starts of 60, 81, 100 and 73 symbols in turn.
+In every odd superframe a ``WP`` line of the testbench drops CAR_CTRL.EN for 3 to 8 clocks, aimed from the estimated acquisition result (the word that completes the span, plus ``2 L0 + 4W + 53`` clocks), 40 pulses stepped by 2 clocks from 49 clocks before that estimate to 34 after.
+In the checking mode each pulsed burst must end once, as 'carrier disabled' or 'overrun', with the window and drop counts adding up, every even superframe must give its record bit-exact, and a coverage check fails the run if a clock from 40 before to 10 after the DETECT of the superframe has no pulse holding EN low.
+It passed with 41 of 41 records, all 40 pulsed bursts ending as 'carrier disabled' (24 before the result as the window's drop, 16 after it as a DETECT dropped from the burst slot). On the RTL before DR-65, 9 of the 40 pulses lost the next superframe's burst as 'plan conflict' or 'header error'.
+
+``car_ctrl_rewrite_in_flight`` (``scen_rewrite.py``) has one 10 Msym/s carrier with a burst of VNO 2 and then one of VNO 1 in every superframe.
+Under VNO 1's burst, CAR_CTRL is written with EN = 0, with EN = 0, L0 68 and UWSEL 0, and with EN = 1, the first write 150 to 550 clocks after the header in steps of 20 over 21 superframes, and the fields are set back before the next strobe.
+VNO 1's windows must end as 'overrun' or 'carrier disabled' with no header error, header mismatch, no detect or record, and VNO 2's records are compared bit-exact with the model (1,365 checks). On the RTL before DR-67 the 9 bursts written 390 clocks or more after the header ended as 'header error'.
+
+``ldpc_writeback_busy`` (``scen_writeback.py``) loads a code of 24 columns, 11 layers and C_K = 13 (random shifts, layer offsets 1 to 4 and a base from 2,000 to 3,000, directory entry 10 to 15) and sends 844 16APSK bursts of it back to back on carriers of 16 and 8 Msym/s over 36 superframes, with random gaps and Es/N0, so that dmp's writes meet the decoder's write-back at varied offsets. Every record is bit-exact (21,642 checks, about 1.8 million clocks). On the RTL before DR-63 checker property ``a_wr_hold`` failed. A version with one repeated plan never met the fault in 792 bursts.
 
 The det unit seed ``enable_at_strobe`` places the same three cases exactly at det's ports.
 Carriers 2, 4 and 6 are disabled from the configuration on and enabled in the clocks P - 1, P and P + 1 of the ``ddc_sf_pulse`` of superframe number 2, the one of carrier 4 by a ``K`` line before the ``S`` line.
