@@ -59,12 +59,15 @@ for unit in $units; do
     cmp -s "$root/$file" "$work/src/$file" || fail "$unit" "run made from another version of $file"
   done <"$deps"
 
-  # Every variable that syn/config.mk exports, as the flow sees it for this unit, with the source
-  # folder written as @, so a setting that changes for other units only keeps the run.
+  # Every variable that either syn/config.mk exports, as the flow sees it for this unit, with the
+  # source folder written as @, so a setting that changes for other units only keeps the run.
+  # VERILOG_FILES is left out, because the check above compares every file the unit elaborates, and
+  # a file added to the unit's list for another sub-unit does not change this one.
+  names="$(sed -n 's/^ *export \([A-Z0-9_]*\) .*/\1/p' "$root/syn/config.mk" "$work/src/syn/config.mk" |
+    grep -v '^VERILOG_FILES$' | sort -u)"
   settings() {
     make -s -f "$1/syn/config.mk" --eval 'print: ; $(foreach v,$(NAMES),$(info $(v)=$($(v))))@:' \
-      NAMES="$(sed -n 's/^ *export \([A-Z0-9_]*\) .*/\1/p' "$root/syn/config.mk" "$1/syn/config.mk" | sort -u)" \
-      UNIT="$unit" SRC_ROOT="$1" print | sed "s|$1|@|g"
+      NAMES="$names" UNIT="$unit" SRC_ROOT="$1" print | sed "s|$1|@|g"
   }
   cmp -s <(settings "$root") <(settings "$work/src") ||
     fail "$unit" "run made with other flow settings in syn/config.mk"
