@@ -14,7 +14,7 @@ CI run
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
 We ran it on a clean clone of commit ``994cd34``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
 It was green in about 2,820 s, or 47 minutes.
-The commits after ``994cd34`` change documents and layout settings only.
+The commits after ``994cd34`` change documents, layout settings and ``scripts/pnr_report.sh``, and add the model script ``dv/model/measure_gardner.py`` to ``dv/tests.txt``, which passed alone in 3 s and was not part of this CI run.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +418,7 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 203 entries: 136 unit lines (96 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 63 top-level scenarios and 4 model scripts.
+``dv/tests.txt`` has 204 entries: 136 unit lines (96 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 63 top-level scenarios and 5 model scripts.
 
 The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 63 top-level scenarios, except the outcomes that a scenario leaves to the checking mode or checks by register reads (``car_ctrl_rewrite_in_flight`` reads the drop counters of its VNO 1).
 Every default code appears in the records of the random top-level scenarios.

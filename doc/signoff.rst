@@ -439,8 +439,14 @@ Layout results
 The table of the README is written by ``make pnr_report`` from the final reports of each run.
 We ran ``make pnr`` at three threads, three runs at a time, on copies of this revision's sources, beside synthesis, gate-level and CI runs.
 The rows of the other units come from earlier sessions on sources that this revision leaves unchanged for them, and their run folders are on another machine, so those rows are kept as written then.
+The port budgets of section Port budgets came after those runs, so the rows of hdr, sch and dmp_stage, whose ports they change, were made under the 30% budgets.
 
-Runs of this revision:
+Runs on the sources of this revision, timed by ``make pnr_report`` against the current constraints:
+
+* out (2 VNOs, 2 carriers, AXI_IDLE reset fix) meets every check with the repair after global routing at 0.9 ns (section Hold hook): +0.58 ns of slow setup and +0.50 ns (slow) and +0.21 ns (fast) of hold. Its route took 68 minutes of the 87 of the run.
+* det_ctx (DR-65 and DR-67) meets every check (+0.95 ns of slow setup, +0.32 ns of slow hold). Its snapshot predates the addition of ``dbd_det_frac_rom.v`` to the det file list, which det_ctx does not use.
+RUNS_PENDING
+Runs of earlier revisions, whose rows stand for the units not laid out again:
 
 * lre_ctrl meets every check (+1.63 ns of slow setup). Its earlier run missed setup by 0.63 ns on the path from the ``rd_data_b`` input through the normalization to the ``norm_b`` outputs, which had no flop inside the sub-unit. The correlator read is now normalized and registered before the lag line, which adds one clock to the estimate (581 clocks at L0 = 96).
 * trk_store meets every check (+1.93 ns). Its earlier run missed setup by 0.25 ns on the symbol store macro's read data, which went through the bank select straight to ``store_rdata``. The store now registers the read word, and trk_rd_hdr and trk_rot drop one input register each, so trk keeps its clock counts. trk_rd_hdr, laid out again for that change, meets every check.
@@ -480,6 +486,7 @@ The error grows with the depth of the register tree, so 0.5 ns does not cover ev
 A unit of ``HOLD_GRT_UNITS`` runs ``syn/hold_repair_grt.tcl`` (``POST_GLOBAL_ROUTE_TCL``) after the flow's own repairs on the global-route wires. It repairs hold once more to the flow's margin, under ``HOLD_GRT_UNCERTAINTY_<unit>`` of extra hold uncertainty at the macro clock pins, with the same buffer limit as the clock-tree hook, and then legalizes and routes the changed nets incrementally.
 det_buf at 0.6 ns added 211 hold buffers and meets hold after detailed routing.
 sch and out at 0.45 ns added 70 and 21 and still missed by 0.09 and 0.16 ns, because the global-route estimate of their worst macro inputs was off by more than the uncertainty plus the margin (on out, the earlier run's worst input at global routing had +0.13 ns and the worst after detailed routing, another input of the same macros, -0.15 ns).
+out at 0.9 ns, in a new run from synthesis, added 187 hold buffers and meets hold after detailed routing (+0.50 ns slow, +0.21 ns fast) with +0.58 ns of slow setup. sch has not been run with it.
 
 Gate-level checks
 =================

@@ -268,7 +268,7 @@ The detector gain of ``e`` grows with ``A^2``, where A is the rms symbol magnitu
 * ``kp = round(2 log2 A) - 19`` and ``ki = kp + 6`` (for example kp = 5 and ki = 11 at A = 4,000, kp = 7 and ki = 13 at A = 8,000).
 * Below ``kp = 2 log2 A - 22`` the loop, with its delay of 8 symbols, is unstable. Above ``2 log2 A - 16`` it is slow and its jitter grows.
 
-This rule holds for every roll-off and for QPSK and 8PSK. In the model loop on noise-free bursts started 0.3 sample off, it settles to within 0.03 sample of the true timing on average, with at most 0.06 sample rms of jitter, at A = 2,000 to 16,000.
+This rule holds for every roll-off and for QPSK and 8PSK. In the model loop on noise-free bursts started 0.3 sample off, it settles to within 0.03 sample of the true timing on average, with at most 0.06 sample rms of jitter, at A = 2,000 to 16,000 (``make test``, ``dv/model/measure_gardner.py``).
 The symbol sample is ``y_i`` unscaled, so the symbol stream has the scale of the matched filter output.
 Header and payload lengths: a burst has 32 HDR symbols and ``S + S/16`` PAY symbols, where ``S = N / m`` with N = 6144 when bit ``DBD_MC_LONG_BIT`` of ``hdr_res_mc`` is set and 1536 otherwise, and m = 2, 3, 4 for modulation 0, 1, 2 (3 is taken as 4).
 

@@ -160,15 +160,17 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of four runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns, and -0.09 ns with one more repair after global routing), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
-- Layout: out (2 VNOs, 2 carriers, 120 um halos) misses hold by 0.151 ns at the slow corner and 0.002 ns at the fast one on the data inputs of its record store macros (`make pnr`, best of three runs on these sources: overflow at 40 um halos, this figure at 120 um, and -0.16 ns with one more repair after global routing), the clock-tree estimate error of sch, which the global-route estimate has too.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
-- Review (not yet run): det, a carrier disable of a few clocks that ends while the acquisition engine finishes a window after its last read (about 20 to 30 clocks) still writes the detection into the burst slot, where the burst then waits in Collect for old-epoch samples, and sets E(c) from old-epoch counts, so the carrier stalls and its later windows end as 'plan conflict' until the new epoch passes that point or the carrier is disabled again, because the engine tests the enable only during its reads and the specification covers only that case.
-- Review (not yet run): det, L0 and UWSEL of CAR_CTRL are read live by a burst after its PRE run starts, so a rewrite while the carrier is disabled and a burst is past its PRE run changes that burst's header length and UW tags, because the context keeps no copy of them; software that writes CAR_CTRL only with the carrier's current L0 and UWSEL is not affected.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
+- Timing: the layout rows of LAYOUT_ROWS_OLD_BUDGETS were made under the 30% port budgets and have not been checked against the split budgets of Sign-off, section Port budgets, because their run folders are on another machine and this session's runs did not reach them.
+- Timing: the top-level nets, the reset from the synchronizer among them, and the reset wiring of the units laid out as sub-units are in no layout run, and the full reset trees of the reduced layouts are timed without wires only (`make synth`), because no layout holds the top level or a full large unit.
+- Timing: ports between the sub-units of one unit were not searched for logic on both sides (the port budgets cover unit ports only), and det_acq now drives its event code to det_ctx through a two-input select, because a disable late in the window must turn a result into 'carrier disabled' in its own clock.
+- Timing: at the fast corner the reset synchronizer flop alone (0.15 ns) is faster than the 0.20 ns minimum that the unit runs assume at `rst_n`, as is any flop-driven unit port, because `make synth` times the slow corner only.
+- Timing: `make synth` of det on the sources before the det fixes of this revision gives +0.25 ns of unit setup (`u_samp.win_word` into `fill_word`), against +1.13 ns on `8e9996a`, and the whole-block step has not timed the reset release through the buffered block, because it needs 16 to 18 GB beside the layout runs.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: unneeded fan-out register copies remain and some may merge, because the copies have not been reviewed against the block timing (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
-- Synthesis and gate level: `make synth`, `make gl_reset` and `make gl_test` ran on `8e9996a`, which differs from this revision in two det fixes (DR-61 in `dbd_det_buf`, DR-62 in `dbd_det_ctx`), because the whole-block runs take longer than this session had left.
+- Synthesis and gate level: `make synth` of the whole block, `make gl_reset` and `make gl_test` ran on `8e9996a`, which differs from this revision in the fixes DR-61 to DR-68 (det, ldpc, out), because the whole-block runs take longer than the session had left and need 16 to 18 GB beside the layout runs.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus (estimated from the unit runs of `make gl_reset`).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells in the synthesis of `make pnr`), where SRAM macros would take less area.
@@ -192,8 +194,11 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 - Test gap: at eta 0x4000 about a quarter of noise-only windows are detected, in the model too (`make test`, `full_plan`), because the threshold holds as designed only from 128 LSB of noise.
 - Test gap: after an error response the checking mode takes one record of the VNO whose only burst follows the response as started before the halt, because the port log does not show when a record starts.
 - Lint: Verilator accepts signals named `unused*` without a waiver, because that is its default `--unused-regexp`.
+- Test gap: scenarios other than `esno_off_grid` add noise over 4 times the symbol rate, which the Farrow's decimation folds into the band (2.1 dB at 4 samples per symbol), so their Es/N0 figures do not measure the estimator's bias.
+- Test gap: the kp and ki rule of the detection note is checked on noise-free bursts only (`make test`, `measure_gardner.py`), because the loop's jitter in noise depends on the burst.
+- Review: in its payload phase det can issue one more PAY symbol from old-epoch window words in the clock after a carrier disable, before END ABORT, because the specification does not say in which clock that END must come.
 - Lint: testbench code is built with `-Wno-lint -Wno-style`, so lint warnings in it are not seen, because `make lint` covers the shipped RTL.
 - Lint: dmp, sch, det_taps, det_sym, trk_est, trk_wr and trk_rd_sched share one loop index between always blocks, which `make synth` reports as multiply driven and `syn/flow_waivers.txt` waives, because giving each block its own index would make their layout runs stale (hdr, out, det_ctx and trk_rot now have one index per block).
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +1.03 ns of setup (`make synth`).
-- CI time: `.ci/run` took 41 minutes on the shared eight-core machine beside three layout runs (`82672c7`), and 70 minutes held to two cores with 148 entries (`e2c8c7b`), against the half-hour aim, because `make test` runs 58 top-level scenarios of about 80 CPU seconds each.
+- CI time: `.ci/run` took 47 minutes on the shared eight-core machine beside three layout runs (`994cd34`, 203 entries), and 70 minutes held to two cores with 148 entries (`e2c8c7b`), against the half-hour aim, because `make test` runs 63 top-level scenarios of about 80 CPU seconds each.
