@@ -226,7 +226,7 @@ Every other port keeps 3.75 ns on both sides.
 We found these ports in the unit netlists of ``make synth``.
 In each unit we took the worst path of every port with OpenSTA, counted the cells on it other than buffers and inverters, and listed the inputs that reach an output without a flop.
 The paths between the listed ports were then timed against the unit models in the model step.
-The table gives the logic of each side and the slack in the block at the slow corner, without wires, on the sources of this revision.
+The table gives the logic of each side and the slack in the block at the slow corner, without wires, on the RTL of commit ``4693195``, before the det and ldpc fixes DR-63 to DR-68 of this revision, which change no port named here.
 The driver column is the delay from the clock to the driver's output, and the load column is the share the load needs up to its flop, including the setup time.
 
 .. list-table::
@@ -372,7 +372,7 @@ The release is timed in three parts:
 
 * In every unit, from ``rst_n`` to each flop against the port budget (3.75 ns late and 0.20 ns early), in ``make synth`` after ``repair_design`` has buffered the reset net like any other. With 3.75 ns at the port, the latest release reaches a flop at 4.85 ns in ddc and at 4.32 to 4.64 ns in the other units, and the removal slack is +0.72 ns or more.
 * In every layout run, with the same budget and the routed wires. OpenSTA checks recovery and removal unless told otherwise, and neither the flow nor ``syn/layout_check.tcl`` turns them off, so the slack columns of the layout table include them (path group ``asynchronous``).
-* In the model step, from the synchronizer flop to every unit pin. The unit models carry the recovery and removal of their flops as setup and hold at ``rst_n``, so the model step times the release through each unit without wires (+10.58 ns of recovery slack in ddc, the least, and +0.86 ns of removal slack in dmp). It also checks that the release reaches every unit pin between 0.20 and 3.75 ns after the clock, the bounds the unit runs assume, and prints the worst margin as ``MODELS_RESET``. On this revision the release reaches every pin at 0.34 ns, +3.41 ns inside the late bound and +0.14 ns inside the early one.
+* In the model step, from the synchronizer flop to every unit pin. The unit models carry the recovery and removal of their flops as setup and hold at ``rst_n``, so the model step times the release through each unit without wires (+10.58 ns of recovery slack in ddc, the least, and +0.86 ns of removal slack in dmp). It also checks that the release reaches every unit pin between 0.20 and 3.75 ns after the clock, the bounds the unit runs assume, and prints the worst margin as ``MODELS_RESET``. On the RTL of ``4693195`` the release reaches every pin at 0.34 ns, +3.41 ns inside the late bound and +0.14 ns inside the early one.
 
 The whole-block step of ``make synth`` times the release through the buffered block as well, and it has not been run since recovery and removal were turned on.
 The top-level reset net, with its 11 loads spread over the block, is in no layout run, like every other top-level net.
@@ -445,7 +445,10 @@ Runs on the sources of this revision, timed by ``make pnr_report`` against the c
 
 * out (2 VNOs, 2 carriers, AXI_IDLE reset fix) meets every check with the repair after global routing at 0.9 ns (section Hold hook): +0.58 ns of slow setup and +0.50 ns (slow) and +0.21 ns (fast) of hold. Its route took 68 minutes of the 87 of the run.
 * det_ctx (DR-65 and DR-67) meets every check (+0.95 ns of slow setup, +0.32 ns of slow hold). Its snapshot predates the addition of ``dbd_det_frac_rom.v`` to the det file list, which det_ctx does not use.
-RUNS_PENDING
+* det_samp (the sample window emptied between bursts, DR-66) meets every check (+0.12 ns of slow setup, +0.39 ns of slow hold).
+* det_acq (DR-65, DR-66 and the peak fraction table of DR-68) meets every check (+0.31 ns of slow setup, +0.31 ns of slow hold).
+* ldpc (8 lanes, DR-63) ended global routing with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116), where the run before on nearly the same netlist had none. Allowing congestion in the first global route did not help, because the flow's incremental route after power recovery stops on any overflow. It was resumed from the clock tree with 85% of the upper layers for signals (``GRT_UPPER_ADJUSTMENT``, applied again before global routing) and reached detailed routing, which had not finished when the session ended, so the ldpc row of the README is of the run before the fix.
+* hdr was started under the split port budgets and had not finished, and dmp_stage and sch were not started, so their rows were made under the 30% budgets.
 Runs of earlier revisions, whose rows stand for the units not laid out again:
 
 * lre_ctrl meets every check (+1.63 ns of slow setup). Its earlier run missed setup by 0.63 ns on the path from the ``rd_data_b`` input through the normalization to the ``norm_b`` outputs, which had no flop inside the sub-unit. The correlator read is now normalized and registered before the lag line, which adds one clock to the estimate (581 clocks at L0 = 96).

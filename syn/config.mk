@@ -178,8 +178,8 @@ export POST_CTS_TCL = $(if $(filter $(UNIT),$(HOLD_HOOK_UNITS)),$(SRC_ROOT)/syn/
 # against the macro tree, than the routed wires do. It repairs once more on the global-route wires
 # with 0.6 ns of extra hold uncertainty at the macro clock pins (syn/hold_repair_grt.tcl) and meets
 # hold. The same step at 0.45 ns left sch at -0.09 ns and out at -0.16 ns, because on their worst
-# macro inputs the estimate was off by more than 0.65 ns, so out repairs under 0.9 ns and sch keeps
-# the settings of its earlier run.
+# macro inputs the estimate was off by more than 0.65 ns. out repairs under 0.9 ns and meets hold,
+# and sch keeps the settings of its earlier run.
 HOLD_GRT_UNITS = det_buf out
 HOLD_GRT_UNCERTAINTY_det_buf = 0.6
 HOLD_GRT_UNCERTAINTY_out = 0.9

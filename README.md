@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not release 1.0, because `make pnr` is not met on every unit, and `make synth` and the gate-level checks ran on the revision before two det fixes of this session's review (`8e9996a`). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption. They hold one possible stall of a carrier, found by review and not yet run: a carrier disable of a few clocks in the last clocks of a window's acquisition (Known issues). Of the 38 runs of `LAYOUT_UNITS`, 36 meet every check on this revision's sources, and sch and out miss hold by 0.08 and 0.15 ns on SRAM macro data inputs after four and three attempts (Known issues).
+This revision is not release 1.0, because `make pnr` is not met on every unit against this revision's sources and constraints, and `make synth` of the whole block and the gate-level checks ran on `8e9996a`, before the fixes DR-61 to DR-68. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, out, det_ctx, det_samp and det_acq were laid out again on this revision and meet every check. The ldpc row is of the run before its write-back fix (DR-63), whose new run had not finished, sch misses hold by 0.08 ns on an SRAM macro data input after four attempts, and the rows of hdr, sch and dmp_stage were made under the earlier 30% port budgets (Known issues).
 
 ## Features
 
@@ -75,14 +75,14 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows and the target figures of `make test` are of `.ci/run` on a clean clone of commit `82672c7` (41 minutes on the shared eight-core machine beside three layout runs). The commits after it change documents, layout settings and one set-up function of the model, whose outputs for the two scenarios that use it were compared and are unchanged. The Results and Sign-off notes give the conditions and full tables.
+The CI rows and the target figures of `make test` are of `.ci/run` on a clean clone of commit `994cd34` (47 minutes on the shared eight-core machine beside three layout runs). The commits after it change documents, layout settings and `scripts/pnr_report.sh`, and add the model check `measure_gardner.py` to `dv/tests.txt`, which passed alone. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
 | Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros, and the register header agrees with the model | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
-| Self-checking tests | all 192 entries of `dv/tests.txt` pass, 58 of them top-level scenarios, and no tool warning without a waiver | `make test` |
-| 90% of lines and branches, test plan cover points | 99.0% of lines, 98.3% of branches, 24 of 24 cover points, 23 of 23 checker cover points | `make coverage` |
+| Self-checking tests | all 203 entries of `dv/tests.txt` pass, 63 of them top-level scenarios, and no tool warning without a waiver | `make test` |
+| 90% of lines and branches, test plan cover points | 99.0% of lines, 98.5% of branches, 24 of 24 cover points, 23 of 23 checker cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
 | Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.08 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
@@ -90,8 +90,10 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
+| Es/N0 of records within +/-0.25 dB at any burst timing (specification) | -0.18 to +0.23 dB at 168 points from 0 to 15 dB, model; -0.05 dB through the block with bursts 0.3 sample off the grid | `make model` (`measure_esno_timing.py`), `make test` (`esno_off_grid`) |
+| Reset release and ports with logic on both sides | every unit meets recovery and removal from `rst_n` against its port budget, the synchronizer reaches every unit `rst_n` at 0.34 ns (+3.41 ns late, +0.14 ns early), and every such port has split budgets, worst boundary path +4.61 ns in the block without wires (RTL of `4693195`, before the det and ldpc fixes) | `make synth SYNTH_BLOCK=models` |
 | Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells (`8e9996a`) | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | met by 36 of the 38 runs of `LAYOUT_UNITS` (Layout); sch and out miss hold on SRAM macro data inputs | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | out, det_ctx, det_samp and det_acq laid out on this revision meet every check; of the other 34 rows, made on earlier sources that are unchanged except for ldpc, sch misses hold on an SRAM macro data input, and hdr, sch and dmp_stage predate the split port budgets (Layout) | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of `8e9996a` without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of `8e9996a` without buffers | `make gl_test GL_BUFFERS=0` |
 
@@ -124,14 +126,14 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | mf_rrc | NCAR=2 MF_RRC_TAPS=9 | 28016 | 0.371 | 0 | 0 | 3.381 | 0.293 | 6.750 | 0.161 |
 | mf_ctl | full | 42840 | 0.877 | 0 | 0 | 2.368 | 0.385 | 3.856 | 0.188 |
 | det_regs | full | 5632 | 0.104 | 0 | 0 | 3.739 | 0.391 | 4.560 | 0.164 |
-| det_ctx | full | 19667 | 0.352 | 0 | 0 | 1.109 | 0.289 | 5.569 | 0.154 |
+| det_ctx | full | 20141 | 0.356 | 0 | 0 | 0.953 | 0.315 | 5.565 | 0.151 |
 | det_sym | full | 2032 | 0.039 | 0 | 0 | 4.390 | 0.403 | 7.100 | 0.209 |
 | det_winq | full | 10974 | 0.235 | 0 | 0 | 2.876 | 0.612 | 6.272 | 0.292 |
 | det_gardner | full | 17798 | 0.275 | 0 | 0 | 2.348 | 0.269 | 6.066 | 0.182 |
-| det_samp | full | 25387 | 0.399 | 0 | 0 | 0.097 | 0.486 | 1.236 | 0.166 |
+| det_samp | full | 25350 | 0.398 | 0 | 0 | 0.120 | 0.391 | 1.247 | 0.147 |
 | det_buf | full | 19543 | 0.329 | 0 | 0 | 0.426 | 0.267 | 5.457 | 0.128 |
 | det_interp | DET_POINTS=1 | 17890 | 0.208 | 0 | 0 | 1.619 | 0.297 | 5.779 | 0.186 |
-| det_acq | full | 39353 | 0.578 | 0 | 0 | 0.919 | 0.337 | 1.591 | 0.115 |
+| det_acq | full | 40079 | 0.590 | 0 | 0 | 0.313 | 0.312 | 1.316 | 0.118 |
 | det_metric | full | 20270 | 0.235 | 0 | 0 | 5.128 | 0.284 | 7.163 | 0.138 |
 | det_taps | DET_TAPS=15 | 32332 | 0.370 | 0 | 0 | 2.631 | 0.421 | 6.200 | 0.156 |
 | dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
@@ -154,19 +156,20 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | trk_wr | full | 14808 | 0.205 | 0 | 0 | 6.147 | 0.283 | 7.581 | 0.160 |
 | sch | NDESC=32 | 32447 | 0.571 | 0 | 0 | 0.954 | -0.084 | 4.203 | 0.091 |
 | ldpc | LDPC_LANES=8 | 36443 | 0.596 | 0 | 0 | 0.272 | 0.039 | 5.456 | 0.045 |
-| out | NVNO=2 NCAR=2 | 47635 | 0.899 | 0 | 0 | 1.235 | -0.151 | 5.634 | -0.002 |
+| out | NVNO=2 NCAR=2 | 48705 | 0.911 | 0 | 0 | 0.584 | 0.499 | 2.792 | 0.212 |
 <!-- pnr table end -->
 
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of four runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns, and -0.09 ns with one more repair after global routing), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
+- Layout: the ldpc row is of the run before the write-back fix (DR-63), because its run on this revision needed two restarts of global routing (11 overflow, then a wider upper-layer capacity) and had not finished detailed routing when the session ended; hdr and dmp_stage were not laid out again under the split port budgets for the same reason.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
-- Timing: the layout rows of LAYOUT_ROWS_OLD_BUDGETS were made under the 30% port budgets and have not been checked against the split budgets of Sign-off, section Port budgets, because their run folders are on another machine and this session's runs did not reach them.
+- Timing: the layout rows of hdr, sch and dmp_stage were made under the 30% port budgets and have not been checked against the split budgets of Sign-off, section Port budgets, because their run folders are on another machine and this session's runs did not reach them.
 - Timing: the top-level nets, the reset from the synchronizer among them, and the reset wiring of the units laid out as sub-units are in no layout run, and the full reset trees of the reduced layouts are timed without wires only (`make synth`), because no layout holds the top level or a full large unit.
 - Timing: ports between the sub-units of one unit were not searched for logic on both sides (the port budgets cover unit ports only), and det_acq now drives its event code to det_ctx through a two-input select, because a disable late in the window must turn a result into 'carrier disabled' in its own clock.
 - Timing: at the fast corner the reset synchronizer flop alone (0.15 ns) is faster than the 0.20 ns minimum that the unit runs assume at `rst_n`, as is any flop-driven unit port, because `make synth` times the slow corner only.
-- Timing: `make synth` of det on the sources before the det fixes of this revision gives +0.25 ns of unit setup (`u_samp.win_word` into `fill_word`), against +1.13 ns on `8e9996a`, and the whole-block step has not timed the reset release through the buffered block, because it needs 16 to 18 GB beside the layout runs.
+- Timing: `make synth` of det on the RTL of `4693195`, before the det fixes of this revision, gives +0.25 ns of unit setup (`u_samp.win_word` into `fill_word`), against +1.13 ns on `8e9996a`, and the whole-block step has not timed the reset release through the buffered block, because it needs 16 to 18 GB beside the layout runs.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: unneeded fan-out register copies remain and some may merge, because the copies have not been reviewed against the block timing (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
