@@ -447,7 +447,7 @@ Runs on the sources of this revision, timed by ``make pnr_report`` against the c
 * det_ctx (DR-65 and DR-67) meets every check (+0.95 ns of slow setup, +0.32 ns of slow hold). Its snapshot predates the addition of ``dbd_det_frac_rom.v`` to the det file list, which det_ctx does not use.
 * det_samp (the sample window emptied between bursts, DR-66) meets every check (+0.12 ns of slow setup, +0.39 ns of slow hold).
 * det_acq (DR-65, DR-66 and the peak fraction table of DR-68) meets every check (+0.31 ns of slow setup, +0.31 ns of slow hold).
-* ldpc (8 lanes, DR-63) ended global routing with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116), where the run before on nearly the same netlist had none. Allowing congestion in the first global route did not help, because the flow's incremental route after power recovery stops on any overflow. It was resumed from the clock tree with 85% of the upper layers for signals (``GRT_UPPER_ADJUSTMENT``, applied again before global routing) and reached detailed routing, which had not finished when the session ended, so the ldpc row of the README is of the run before the fix.
+* ldpc (8 lanes, DR-63) ended global routing with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116), where the run before on nearly the same netlist had none. Allowing congestion in the first global route did not help, because the flow's incremental route after power recovery stops on any overflow. It was resumed from the clock tree with 85% of the upper layers for signals (``GRT_UPPER_ADJUSTMENT``, applied again before global routing) and routed with no DRC error. Its placement and repair ran under the 30% port budgets, and against the split budgets of section Port budgets it misses setup by 1.61 ns at the slow corner and hold by 0.071 ns at the fast one. Its paths have not been read yet.
 * hdr was started under the split port budgets and had not finished, and dmp_stage and sch were not started, so their rows were made under the 30% budgets.
 Runs of earlier revisions, whose rows stand for the units not laid out again:
 

@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not release 1.0, because `make pnr` is not met on every unit against this revision's sources and constraints, and `make synth` of the whole block and the gate-level checks ran on `8e9996a`, before the fixes DR-61 to DR-68. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, out, det_ctx, det_samp and det_acq were laid out again on this revision and meet every check. The ldpc row is of the run before its write-back fix (DR-63), whose new run had not finished, sch misses hold by 0.08 ns on an SRAM macro data input after four attempts, and the rows of hdr, sch and dmp_stage were made under the earlier 30% port budgets (Known issues).
+This revision is not release 1.0, because `make pnr` is not met on every unit against this revision's sources and constraints, and `make synth` of the whole block and the gate-level checks ran on `8e9996a`, before the fixes DR-61 to DR-68. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, out, det_ctx, det_samp and det_acq were laid out again on this revision and meet every check. ldpc, laid out again after its write-back fix (DR-63) under the earlier budgets, misses setup by 1.61 ns against the split port budgets, sch misses hold by 0.08 ns on an SRAM macro data input after four attempts, and the rows of hdr, sch and dmp_stage were made under the earlier 30% port budgets (Known issues).
 
 ## Features
 
@@ -93,7 +93,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | Es/N0 of records within +/-0.25 dB at any burst timing (specification) | -0.18 to +0.23 dB at 168 points from 0 to 15 dB, model; -0.05 dB through the block with bursts 0.3 sample off the grid | `make model` (`measure_esno_timing.py`), `make test` (`esno_off_grid`) |
 | Reset release and ports with logic on both sides | every unit meets recovery and removal from `rst_n` against its port budget, the synchronizer reaches every unit `rst_n` at 0.34 ns (+3.41 ns late, +0.14 ns early), and every such port has split budgets, worst boundary path +4.61 ns in the block without wires (RTL of `4693195`, before the det and ldpc fixes) | `make synth SYNTH_BLOCK=models` |
 | Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells (`8e9996a`) | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | out, det_ctx, det_samp and det_acq laid out on this revision meet every check; of the other 34 rows, made on earlier sources that are unchanged except for ldpc, sch misses hold on an SRAM macro data input, and hdr, sch and dmp_stage predate the split port budgets (Layout) | `make pnr`, `make pnr_report` |
+| Layout: routed, no router DRC, no negative slack at either corner | out, det_ctx, det_samp and det_acq laid out on this revision meet every check, and ldpc misses setup by 1.61 ns against the split port budgets; of the other 33 rows, made on earlier sources, sch misses hold on an SRAM macro data input, and hdr, sch and dmp_stage predate the split port budgets (Layout) | `make pnr`, `make pnr_report` |
 | Netlist leaves reset from X with control outputs known | pass, whole block of `8e9996a` without buffers | `make gl_reset GL_BUFFERS=0` |
 | Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of `8e9996a` without buffers | `make gl_test GL_BUFFERS=0` |
 
@@ -155,14 +155,14 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | trk_rot | full | 23899 | 0.254 | 0 | 0 | 3.106 | 0.282 | 6.389 | 0.147 |
 | trk_wr | full | 14808 | 0.205 | 0 | 0 | 6.147 | 0.283 | 7.581 | 0.160 |
 | sch | NDESC=32 | 32447 | 0.571 | 0 | 0 | 0.954 | -0.084 | 4.203 | 0.091 |
-| ldpc | LDPC_LANES=8 | 36443 | 0.596 | 0 | 0 | 0.272 | 0.039 | 5.456 | 0.045 |
+| ldpc | LDPC_LANES=8 | 36242 | 0.591 | 0 | 0 | -1.610 | 0.026 | 2.362 | -0.071 |
 | out | NVNO=2 NCAR=2 | 48705 | 0.911 | 0 | 0 | 0.584 | 0.499 | 2.792 | 0.212 |
 <!-- pnr table end -->
 
 ## Known issues
 
 - Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of four runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns, and -0.09 ns with one more repair after global routing), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
-- Layout: the ldpc row is of the run before the write-back fix (DR-63), because its run on this revision needed two restarts of global routing (11 overflow, then a wider upper-layer capacity) and had not finished detailed routing when the session ended; hdr and dmp_stage were not laid out again under the split port budgets for the same reason.
+- Layout: ldpc (8 lanes) on this revision misses setup by 1.61 ns at the slow corner and hold by 0.071 ns at the fast one against the current constraints (`make pnr_report`), because it was placed and repaired under the 30% port budgets and is timed against the split ones of Sign-off, section Port budgets, and was not run again in the session; hdr and dmp_stage were not laid out again under the split budgets for the same reason.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
 - Timing: the layout rows of hdr, sch and dmp_stage were made under the 30% port budgets and have not been checked against the split budgets of Sign-off, section Port budgets, because their run folders are on another machine and this session's runs did not reach them.
