@@ -179,10 +179,11 @@ export POST_CTS_TCL = $(if $(filter $(UNIT),$(HOLD_HOOK_UNITS)),$(SRC_ROOT)/syn/
 # with 0.6 ns of extra hold uncertainty at the macro clock pins (syn/hold_repair_grt.tcl) and meets
 # hold. The same step at 0.45 ns left sch at -0.09 ns and out at -0.16 ns, because on their worst
 # macro inputs the estimate was off by more than 0.65 ns. out repairs under 0.9 ns and meets hold,
-# and sch keeps the settings of its earlier run.
-HOLD_GRT_UNITS = det_buf out
+# and sch repairs under the same 0.9 ns, on top of its clock-tree hook.
+HOLD_GRT_UNITS = det_buf out sch
 HOLD_GRT_UNCERTAINTY_det_buf = 0.6
 HOLD_GRT_UNCERTAINTY_out = 0.9
+HOLD_GRT_UNCERTAINTY_sch = 0.9
 export HOLD_GRT_MACRO_UNCERTAINTY = $(HOLD_GRT_UNCERTAINTY_$(UNIT))
 export POST_GLOBAL_ROUTE_TCL = $(if $(filter $(UNIT),$(HOLD_GRT_UNITS)),$(SRC_ROOT)/syn/hold_repair_grt.tcl)
 export TNS_END_PERCENT = 100
