@@ -162,12 +162,17 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0.2)
 # the same way, by 0.23 ns on the data inputs of its sample buffer macros. With the hook at 1.5 ns
 # its hold buffers on the macro address inputs left -0.11 ns of setup after global routing, whose
 # last incremental pass then stopped on congestion, so det_buf keeps the flow's repair.
-HOLD_HOOK_UNITS = det_sym out hdr det_winq sch
+# ldpc met hold at the clock tree and missed it by 0.07 ns after detailed routing at the fast
+# corner on the address inputs of a posterior macro. It repairs the macro inputs under 0.4 ns at
+# the clock tree, because its global route is too congested for a repair after it.
+HOLD_HOOK_UNITS = det_sym out hdr det_winq sch ldpc
 HOLD_MARGIN_det_sym = 0.05
 HOLD_MARGIN_det_winq = 0.05
 HOLD_MARGIN_out = 0.05
 HOLD_HOOK_MARGIN_sch = 0.2
 HOLD_MACRO_UNCERTAINTY_sch = 0.5
+HOLD_HOOK_MARGIN_ldpc = 0.2
+HOLD_MACRO_UNCERTAINTY_ldpc = 0.4
 export HOLD_HOOK_MARGIN = $(or $(HOLD_HOOK_MARGIN_$(UNIT)),0.35)
 export HOLD_HOOK_MACRO_UNCERTAINTY = $(HOLD_MACRO_UNCERTAINTY_$(UNIT))
 export HOLD_HOOK_BUFFER_PERCENT = 60

@@ -21,6 +21,7 @@ module dbd_ldpc_sva (
     input logic [383:0] ldpc_wr_data,
     input logic         ldpc_done_valid,
     input logic         wb_word_done,
+    input logic         wb_act,
     input logic         is_fire,
     input logic [  6:0] is_col,
     input logic         post_re,
@@ -85,6 +86,9 @@ module dbd_ldpc_sva (
   // a completed write-back word loads the write registers only when they are free
   a_wr_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) wb_word_done |-> !ldpc_wr_req || sch_ldpc_wgnt);
+  // the hard-decision banks are read at the write-back column for the whole write-back phase
+  a_issue_not_in_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_act |-> !is_fire);
   a_wr_word_range :
   assert property (@(posedge clk) disable iff (!rst_n) ldpc_wr_req |-> ldpc_wr_word < 7'd24);
   a_rvalid_in_load :
@@ -315,6 +319,7 @@ bind dbd_ldpc dbd_ldpc_sva u_sva (
     .ldpc_wr_data(ldpc_wr_data),
     .ldpc_done_valid(ldpc_done_valid),
     .wb_word_done(u_ctrl.rd_valid && u_ctrl.rd_done),
+    .wb_act(u_ctrl.wb_act),
     .is_fire(is_fire),
     .is_col(is_col),
     .post_re(u_core.u_post.ram_re),

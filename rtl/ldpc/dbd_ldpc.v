@@ -124,6 +124,7 @@ module dbd_ldpc (
   wire [LDPC_LLR_ROW_W-1:0] ld_llr;
   wire pass_done;
   wire pass_zero;
+  wire wb_act;
   wire wb_re;
   wire [LDPC_COL_W-1:0] wb_col;
   wire wb_bank;
@@ -163,6 +164,7 @@ module dbd_ldpc (
       .ld_llr           (ld_llr),
       .pass_done        (pass_done),
       .pass_zero        (pass_zero),
+      .wb_act           (wb_act),
       .wb_re            (wb_re),
       .wb_col           (wb_col),
       .wb_bank          (wb_bank),
@@ -369,6 +371,7 @@ module dbd_ldpc (
       .s3_last_pass (s3_last_pass),
       .pass_done    (pass_done),
       .pass_zero    (pass_zero),
+      .wb_act       (wb_act),
       .wb_re        (wb_re),
       .wb_col       (wb_col),
       .wb_bank      (wb_bank),

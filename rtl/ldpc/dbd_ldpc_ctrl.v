@@ -33,6 +33,7 @@ module dbd_ldpc_ctrl (
     ld_llr,
     pass_done,
     pass_zero,
+    wb_act,
     wb_re,
     wb_col,
     wb_bank,
@@ -79,6 +80,7 @@ module dbd_ldpc_ctrl (
   output wire [LDPC_LLR_ROW_W-1:0] ld_llr;
   input wire pass_done;
   input wire pass_zero;
+  output wire wb_act;
   output wire wb_re;
   output wire [LDPC_COL_W-1:0] wb_col;
   output wire wb_bank;
@@ -284,6 +286,7 @@ module dbd_ldpc_ctrl (
   // request a clock late and holds the read too, whatever the grant.
   wire wb_wr_free = ~(rd_valid & rd_done) & (~ldpc_wr_req | sch_ldpc_wgnt);
 
+  assign wb_act  = (state == ST_WRITE);
   assign wb_re   = wb_more & (~wb_done_word | wb_wr_free);
   assign wb_col  = wb_next;
   assign wb_bank = out_bank;

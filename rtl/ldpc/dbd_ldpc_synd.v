@@ -23,6 +23,7 @@ module dbd_ldpc_synd (
     s3_last_pass,
     pass_done,
     pass_zero,
+    wb_act,
     wb_re,
     wb_col,
     wb_bank,
@@ -60,7 +61,8 @@ module dbd_ldpc_synd (
   input wire s3_last_pass;
   output wire pass_done;
   output wire pass_zero;
-  // write-back
+  // write-back: wb_act for the whole write-back phase, in which the issue stage does not fire
+  input wire wb_act;
   input wire wb_re;
   input wire [LDPC_COL_W-1:0] wb_col;
   input wire wb_bank;
@@ -87,8 +89,10 @@ module dbd_ldpc_synd (
   reg rd_bank;
   wire [LDPC_LANES-1:0] bank0_rdata;
   wire [LDPC_LANES-1:0] bank1_rdata;
+  // The read address follows the phase, not the read enable, because wb_re depends on the LLR
+  // buffer write grant late in the clock and the address fans out over the whole bank.
   wire hd_re = is_fire | wb_re;
-  wire [LDPC_COL_W-1:0] hd_raddr = wb_re ? wb_col : is_col;
+  wire [LDPC_COL_W-1:0] hd_raddr = wb_act ? wb_col : is_col;
 
   dbd_ram_1r1w #(
       .DEPTH(LDPC_MAX_COLS),
@@ -122,7 +126,7 @@ module dbd_ldpc_synd (
     if (!rst_n) begin
       rd_bank <= 1'b0;
     end else if (hd_re) begin
-      rd_bank <= wb_re ? wb_bank : is_bank;
+      rd_bank <= wb_act ? wb_bank : is_bank;
     end
   end
 
