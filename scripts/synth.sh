@@ -181,12 +181,14 @@ synth_block() {
     return
   fi
   grep '^MODELS_' "$out/models.log" | sed 's/^/top /' >"$out/models.txt"
+
+  # The top-level netlist is current from here on, which is all that GL_BUFFERS=0 links.
+  scripts/sources_digest.sh rtl/dbd_top.f >"$out/sources.md5"
   if [ "${SYNTH_BLOCK:-full}" = models ]; then
     cp "$out/models.txt" "$out/summary.txt"
     return
   fi
 
-  scripts/sources_digest.sh rtl/dbd_top.f >"$out/sources.md5"
   export SYNTH_NETLISTS="$netlists $out/netlist.v" SYNTH_UNIT_INSTANCES=$instances
   repair_and_time top "$out"
   if grep -q '^FAIL' "$out/summary.txt"; then
