@@ -268,6 +268,18 @@ module tb_ldpc;
   bit wr_req_before = 1'b0;
   bit wgnt_before = 1'b0;
   int first_writes_held = 0;
+  int storm_max = 0;  // longest withheld run of the storm pass, 0 without the storm
+  bit withheld_runs = 1'b0;  // the port is taken in runs of 1 to storm_max clocks
+  int withhold_left = 0;
+  int write_wait = 0;
+  int read_wait = 0;
+  int longest_write_wait = 0;
+  int longest_read_wait = 0;
+  int write_next = 0;  // next write-back word in order
+  int case_words = 0;
+  bit case_single_column = 1'b0;
+  int storm_first_writes_held = 0;  // single-column cases only
+  int storm_tail_waits = 0;  // second-last word of a single-column case held
 
   always @(negedge clk) begin
     // the scheduler side is reset with the decoder
@@ -286,18 +298,41 @@ module tb_ldpc;
     rd_pipe_valid[1] = rd_pipe_valid[0];
     rd_pipe_word[1] = rd_pipe_word[0];
     sch_ldpc_rgnt = ldpc_rd_req && ($urandom_range(99) < grant_pct);
+    sch_ldpc_wgnt = ldpc_wr_req && ($urandom_range(99) < grant_pct);
+
+    // port taken by a higher requester for a run of clocks
+    if (withheld_runs) begin
+      if (withhold_left == 0 && $urandom_range(3) == 0) withhold_left = $urandom_range(storm_max, 1);
+      if (withhold_left > 0) begin
+        sch_ldpc_rgnt = 1'b0;
+        sch_ldpc_wgnt = 1'b0;
+        withhold_left--;
+      end
+    end
+
     rd_pipe_valid[0] = ldpc_rd_req && sch_ldpc_rgnt;
     rd_pipe_word[0] = ldpc_rd_word;
     if (ldpc_rd_req && !sch_ldpc_rgnt) held_clocks++;
-    sch_ldpc_wgnt = ldpc_wr_req && ($urandom_range(99) < grant_pct);
+    read_wait = (ldpc_rd_req && !sch_ldpc_rgnt) ? read_wait + 1 : 0;
+    if (read_wait > longest_read_wait) longest_read_wait = read_wait;
     if (hold_first_write && ldpc_wr_req && (!wr_req_before || wgnt_before)) begin
       sch_ldpc_wgnt = 1'b0;
       first_writes_held++;
     end
+    if (storm_max > 0 && case_single_column && ldpc_wr_req && !sch_ldpc_wgnt
+        && (!wr_req_before || wgnt_before))
+      storm_first_writes_held++;
     wr_req_before = ldpc_wr_req;
     wgnt_before = sch_ldpc_wgnt;
     if (ldpc_wr_req && !sch_ldpc_wgnt) held_clocks++;
+    write_wait = (ldpc_wr_req && !sch_ldpc_wgnt) ? write_wait + 1 : 0;
+    if (write_wait > longest_write_wait) longest_write_wait = write_wait;
+    if (storm_max > 0 && case_single_column && write_wait == 1 && ldpc_wr_word == case_words - 2)
+      storm_tail_waits++;
     if (ldpc_wr_req && sch_ldpc_wgnt) begin
+      if (ldpc_wr_word != write_next)
+        fail($sformatf("write-back word %0d written where word %0d was next", ldpc_wr_word, write_next));
+      write_next = ldpc_wr_word + 1;
       if (ldpc_wr_word >= DBD_PAGE_WORDS) begin
         fail($sformatf("write-back word %0d outside the first page", ldpc_wr_word));
       end else begin
@@ -354,6 +389,9 @@ module tb_ldpc;
     eff_cap = (cap == 0) ? 1 : cap;
     words   = (code_kcols[code] + 5) / 6;
     for (int w = 0; w < DBD_PAGE_WORDS; w++) hd_written[w] = 1'b0;
+    write_next = 0;
+    case_words = words;
+    case_single_column = code_kcols[code] % 6 == 1;
     held_clocks = 0;
     stalls_before = raw_stalls;
     done_seen = 1'b0;
@@ -411,7 +449,7 @@ module tb_ldpc;
            bound
            ));
     end
-    if (grant_pct == 100 && !hold_first_write && !cfg_during && iters == eff_cap) begin
+    if (grant_pct == 100 && !withheld_runs && !hold_first_write && !cfg_during && iters == eff_cap) begin
       expect_eq(done_clocks, code_overhead[code] + eff_cap * code_clocks[code], $sformatf(
                 "case %0d clocks at the cap", number));
     end
@@ -453,7 +491,10 @@ module tb_ldpc;
         if (code != 2 || w < 0 || w >= DBD_PAGE_WORDS) fail($sformatf("bad hd line: %s", line));
         else hd_expect[w] = value;
       end else if (key == "endcase") begin
-        grant_pct = (pass_index == 0) ? 100 : 20 + $urandom_range(60);
+        withheld_runs = pass_index == 2;
+        if (pass_index == 0 || pass_index == 2) grant_pct = 100;
+        else if (storm_max > 0) grant_pct = 50;
+        else grant_pct = 20 + $urandom_range(60);
         run_case(number, cidx, cap, iters, synd, crc, pass_index == 1 && (number % 3 == 0));
         last_case = '{number, cidx, cap, iters, synd, crc};
       end else begin
@@ -523,6 +564,7 @@ module tb_ldpc;
     int code;
     code = last_case[1];
     grant_pct = 100;
+    withheld_runs = 1'b0;
     done_seen = 1'b0;
     @(negedge clk);
     while (!ldpc_dec_ready) @(negedge clk);
@@ -569,6 +611,8 @@ module tb_ldpc;
     // back-to-back matrix reads take the port often enough to empty the prefetch queue
     if ($value$plusargs("matrix_reads=%d", matrix_reads) && matrix_reads < 1) fail("+matrix_reads below 1");
     hold_first_write = $test$plusargs("hold_first_write");
+    // +grant_storm=N adds a pass with the port taken in runs of up to N clocks, after one at half the grants
+    if ($value$plusargs("grant_storm=%d", storm_max) && storm_max < 1) fail("+grant_storm below 1");
     read_codes();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -577,14 +621,25 @@ module tb_ldpc;
     protection_test();
     run_cases(0);
     run_cases(1);
+    if (storm_max > 0) run_cases(2);
     if (case_count > 0) reset_test();
     if (case_count == 0) fail("no cases run");
     if (code_present[10] && stall_code_stalls == 0) fail("the stall code never stalled");
     if (matrix_reads > 1 && fetch_empty == 0) fail("the matrix prefetch never ran empty during a decode");
     if (hold_first_write && (first_writes_held == 0 || single_column_cases == 0))
       fail("no write grant held in the first clock of a single-column word case");
+    if (storm_max > 0) begin
+      if (storm_first_writes_held == 0 || storm_tail_waits == 0)
+        fail("no single-column case had a write grant held in a request's first clock and at its second-last word");
+      if (longest_write_wait < storm_max / 2 || longest_read_wait < storm_max / 2)
+        fail($sformatf("longest withheld write %0d and read %0d clocks, below half of %0d",
+                       longest_write_wait, longest_read_wait, storm_max));
+    end
     $display("cases %0d (%0d at the cap, %0d early), checks %0d, read-after-write stall clocks %0d, prefetch empty %0d",
              case_count, cap_cases, early_cases, checks, raw_stalls, fetch_empty);
+    if (storm_max > 0)
+      $display("storm: %0d first write clocks held, %0d second-last words held, longest wait write %0d read %0d",
+               storm_first_writes_held, storm_tail_waits, longest_write_wait, longest_read_wait);
     if (errors == 0) $display("PASS ldpc");
     else $display("FAIL ldpc: %0d errors", errors);
     $finish;

@@ -13,6 +13,11 @@ SINGLE_ENTRY = 11
 THREE_EDGE_ENTRY = 12
 SINGLE_COLUMN_ENTRIES = (12, 13, 14, 15)
 RING_16APSK = 96          # ring ratio 3.0 in Q3.5
+GRANT_STORM_CODES = (     # entry, C_K and base range
+    (13, 7, (2000, 2600)),
+    (14, 13, (2600, 3200)),
+    (15, 19, (3200, 3800)),
+)
 
 
 # EXTRA CODE
@@ -121,12 +126,11 @@ def layer_stalls(code):
     return ldpc.clocks_per_iteration(code) - code.edges, waits
 
 
-def single_column_code(rng):
-    """24 columns, 11 layers and 13 information columns, so the last write-back word holds one column.
-    The parity columns form a staircase, every information column sits in three layers, and shifts, offsets,
-    base and directory entry are random."""
-    layer_count = 11
-    kcols = 13
+def single_column_code(rng, kcols=13, entry=None, bases=(2000, 3000)):
+    """24 columns and kcols information columns, so the last write-back word holds one column when kcols mod 6
+    is 1. The parity columns form a staircase, every information column sits in three layers, and shifts,
+    offsets, base and directory entry (unless given) are random."""
+    layer_count = 24 - kcols
     layers = [[] for _ in range(layer_count)]
     for column in range(kcols):
         for layer in rng.choice(layer_count, 3, replace=False):
@@ -138,8 +142,9 @@ def single_column_code(rng):
         layers[layer] = [layers[layer][i] for i in rng.permutation(len(layers[layer]))]
     betas = [int(rng.integers(codes.BETA_MIN, codes.BETA_MAX + 1)) for _ in range(layer_count)]
     edges = sum(len(layer) for layer in layers)
-    base = int(rng.integers(2000, 3000 - edges))
-    entry = int(rng.choice(SINGLE_COLUMN_ENTRIES))
+    base = int(rng.integers(bases[0], bases[1] - edges))
+    if entry is None:
+        entry = int(rng.choice(SINGLE_COLUMN_ENTRIES))
     return codes.Code(entry, 'n1536_single_column', 24, kcols, layers, base, betas)
 
 
@@ -252,6 +257,13 @@ def write(seed_name, out):
         single = single_column_code(rng)
         code_dict[single.index] = single
         cases += single_column_cases(rng, single)
+        order = rng.permutation(len(cases))
+        cases = [cases[i] for i in order]
+    if seed_name == 'grant_storm':
+        for entry, kcols, bases in GRANT_STORM_CODES:
+            single = single_column_code(rng, kcols, entry, bases)
+            code_dict[entry] = single
+            cases += single_column_cases(rng, single)
         order = rng.permutation(len(cases))
         cases = [cases[i] for i in order]
     codes.write(code_dict, os.path.join(out, 'codes.txt'), '# written by dv/unit/ldpc/vectors.py')
