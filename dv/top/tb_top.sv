@@ -403,31 +403,46 @@ module tb_top;
 
   always @(posedge clk) if (rst_n && adc_valid && tmr_sf_strobe) strobe_clock <= clock_count;
 
-  task automatic write_at_strobe(input longint unsigned line, input logic [19:0] addr, input logic [31:0] data,
-                                 input int j, input bit expect_error);
-    logic [31:0] rdata;
-    logic error;
-    longint p, c;
+  // Waits until a transfer started with no lead clocks has its first access clock at P + j, and returns P in p.
+  // It leaves aimed clear when that clock cannot be reached.
+  task automatic aim_at_strobe(input string what, input longint unsigned line, input int j, output longint p,
+                               output bit aimed);
+    aimed = 1'b0;
     if (adc.gap_percent != 0) begin
-      fail($sformatf("write %h aimed at the strobe of ADC line %0h in a run with gap clocks", addr, line));
+      fail($sformatf("%s aimed at the strobe of ADC line %0h in a run with gap clocks", what, line));
       return;
     end
     p = longint'(adc.first_clock + line + 1);
     @(posedge clk);
     if (longint'(clock_count) + 2 > p + j) begin
-      fail($sformatf("write %h aimed at clock %0d of the strobe of ADC line %0h, reached only in clock %0d", addr,
-                     j, line, clock_count));
+      fail($sformatf("%s aimed at clock %0d of the strobe of ADC line %0h, reached only in clock %0d", what, j,
+                     line, clock_count));
       return;
     end
     while (longint'(clock_count) + 2 < p + j) @(posedge clk);
-    apb.lead_clocks = 0;
-    apb.transfer(1'b1, addr, data, 4'hf, rdata, error);
-    apb.lead_clocks = 1;
-    c = longint'(apb_access_clock);
+    aimed = 1'b1;
+  endtask
+
+  task automatic check_strobe(input longint p, input longint unsigned line);
     wait_clock(p + 2);
     checks++;
     if (longint'(strobe_clock) != p)
       fail($sformatf("no strobe taken in clock %0d (ADC line %0h), the latest in clock %0d", p, line, strobe_clock));
+  endtask
+
+  task automatic write_at_strobe(input longint unsigned line, input logic [19:0] addr, input logic [31:0] data,
+                                 input int j, input bit expect_error);
+    logic [31:0] rdata;
+    logic error;
+    longint p, c;
+    bit aimed;
+    aim_at_strobe($sformatf("write %h", addr), line, j, p, aimed);
+    if (!aimed) return;
+    apb.lead_clocks = 0;
+    apb.transfer(1'b1, addr, data, 4'hf, rdata, error);
+    apb.lead_clocks = 1;
+    c = longint'(apb_access_clock);
+    check_strobe(p, line);
     checks++;
     if (c != p + j)
       fail($sformatf("write %h: first access clock P%s%0d, aimed at P%s%0d", addr, c >= p ? "+" : "-",
@@ -449,22 +464,13 @@ module tb_top;
     logic [31:0] rdata;
     logic error[2];
     longint p, c0, c1;
-    if (adc.gap_percent != 0) begin
-      fail($sformatf("pulse of %h aimed at the strobe of ADC line %0h in a run with gap clocks", addr, line));
-      return;
-    end
+    bit aimed;
     if (clocks < 3) begin
       fail($sformatf("pulse of %h for %0d clocks, 3 at least", addr, clocks));
       return;
     end
-    p = longint'(adc.first_clock + line + 1);
-    @(posedge clk);
-    if (longint'(clock_count) + 2 > p + j) begin
-      fail($sformatf("pulse of %h aimed at clock %0d of the strobe of ADC line %0h, reached only in clock %0d", addr,
-                     j, line, clock_count));
-      return;
-    end
-    while (longint'(clock_count) + 2 < p + j) @(posedge clk);
+    aim_at_strobe($sformatf("pulse of %h", addr), line, j, p, aimed);
+    if (!aimed) return;
     apb.lead_clocks = 0;
     apb.transfer(1'b1, addr, low, 4'hf, rdata, error[0]);
     c0 = longint'(apb_access_clock);
@@ -472,10 +478,7 @@ module tb_top;
     apb.transfer(1'b1, addr, high, 4'hf, rdata, error[1]);
     apb.lead_clocks = 1;
     c1 = longint'(apb_access_clock);
-    wait_clock(p + 2);
-    checks++;
-    if (longint'(strobe_clock) != p)
-      fail($sformatf("no strobe taken in clock %0d (ADC line %0h), the latest in clock %0d", p, line, strobe_clock));
+    check_strobe(p, line);
     checks++;
     if (c0 != p + j || c1 != c0 + clocks)
       fail($sformatf("pulse of %h: first access clocks P%s%0d and %0d later, aimed at P%s%0d and %0d later", addr,
