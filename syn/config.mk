@@ -163,8 +163,10 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0.2)
 # its hold buffers on the macro address inputs left -0.11 ns of setup after global routing, whose
 # last incremental pass then stopped on congestion, so det_buf keeps the flow's repair.
 # ldpc met hold at the clock tree and missed it by 0.07 ns after detailed routing at the fast
-# corner on the address inputs of a posterior macro. It repairs the macro inputs under 0.4 ns at
-# the clock tree, because its global route is too congested for a repair after it.
+# corner on the address inputs of a posterior macro. It repairs the inputs of its posterior and
+# FIFO macros under 0.4 ns at the clock tree. The hook left out its matrix macro, because hold
+# buffers on the matrix address, which the hdr_code_pend input reaches through the directory lock
+# and the fetch select, cost that path 1.3 ns of setup (-0.41 ns after global routing).
 HOLD_HOOK_UNITS = det_sym out hdr det_winq sch ldpc
 HOLD_MARGIN_det_sym = 0.05
 HOLD_MARGIN_det_winq = 0.05
@@ -173,8 +175,10 @@ HOLD_HOOK_MARGIN_sch = 0.2
 HOLD_MACRO_UNCERTAINTY_sch = 0.5
 HOLD_HOOK_MARGIN_ldpc = 0.2
 HOLD_MACRO_UNCERTAINTY_ldpc = 0.4
+HOLD_MACRO_CELLS_ldpc = u_core.u_post.* u_core.u_fifo.*
 export HOLD_HOOK_MARGIN = $(or $(HOLD_HOOK_MARGIN_$(UNIT)),0.35)
 export HOLD_HOOK_MACRO_UNCERTAINTY = $(HOLD_MACRO_UNCERTAINTY_$(UNIT))
+export HOLD_HOOK_MACRO_CELLS = $(HOLD_MACRO_CELLS_$(UNIT))
 export HOLD_HOOK_BUFFER_PERCENT = 60
 export POST_CTS_TCL = $(if $(filter $(UNIT),$(HOLD_HOOK_UNITS)),$(SRC_ROOT)/syn/hold_repair.tcl)
 

@@ -5,10 +5,23 @@ log_cmd estimate_parasitics -placement
 # placement estimate of the two trees can be off by 0.4 ns against the routed wires. Units with
 # HOLD_HOOK_MACRO_UNCERTAINTY repair those paths under a larger hold uncertainty at the macro
 # clock pins, which is removed again so the written constraints stay those of constraint.sdc.
+# HOLD_HOOK_MACRO_CELLS narrows this to the macros named by its patterns.
 set macro_clock_pins {}
 if { [env_var_exists_and_non_empty HOLD_HOOK_MACRO_UNCERTAINTY] } {
-  set macro_clock_pins [get_pins -quiet -of_objects \
-    [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13*"] -filter "name =~ *_CLK"]
+  set macro_cells [get_cells -hierarchical -filter "ref_name =~ RM_IHPSG13*"]
+  if { [env_var_exists_and_non_empty HOLD_HOOK_MACRO_CELLS] } {
+    set named {}
+    foreach cell $macro_cells {
+      foreach pattern $::env(HOLD_HOOK_MACRO_CELLS) {
+        if { [string match $pattern [get_full_name $cell]] } {
+          lappend named $cell
+          break
+        }
+      }
+    }
+    set macro_cells $named
+  }
+  set macro_clock_pins [get_pins -quiet -of_objects $macro_cells -filter "name =~ *_CLK"]
   if { [llength $macro_clock_pins] == 0 } {
     error "HOLD_HOOK_MACRO_UNCERTAINTY is set and the design has no SRAM macro clock pin"
   }
