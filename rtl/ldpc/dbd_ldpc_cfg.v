@@ -77,15 +77,15 @@ module dbd_ldpc_cfg (
   wire adm_fire = hdr_adm_valid & sch_adm_ready;
   wire [DBD_NCODE-1:0] use_inc;
   wire [DBD_NCODE-1:0] use_dec;
-  wire [DBD_NCODE-1:0] locked;
+  wire [DBD_NCODE-1:0] held;
 
   generate
     for (e = 0; e < DBD_NCODE; e = e + 1) begin : g_use
       assign use_inc[e] = adm_fire & (adm_code == e);
       assign use_dec[e] = sch_code_rel_valid & (sch_code_rel_id == e);
       // An admission in the clock of a write already locks the code, and so does a header
-      // waiting for admission with its copy of the entry.
-      assign locked[e]  = (use_count[e] != {LDPC_USE_W{1'b0}}) | use_inc[e] | hdr_code_pend[e];
+      // waiting for admission with its copy of the entry (hdr_code_pend, in the refusals below).
+      assign held[e]    = (use_count[e] != {LDPC_USE_W{1'b0}}) | use_inc[e];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -112,20 +112,30 @@ module dbd_ldpc_cfg (
   wire [DIR_ENTRY_AW-1:0] dir_word = cfg_addr[DIR_ENTRY_AW-1:0];
   wire [DBD_MTX_AW-1:0] mtx_addr = cfg_addr[DBD_MTX_AW-1:0];
 
-  // matrix rows held by a locked code
-  wire [DBD_NCODE-1:0] row_hit;
+  // matrix rows of each code
+  wire [DBD_NCODE-1:0] row_in;
 
   generate
     for (e = 0; e < DBD_NCODE; e = e + 1) begin : g_hit
       wire [END_W-1:0] row_end = {{(END_W - DBD_MTX_AW) {1'b0}}, dir_base[e]} + {1'b0, dir_edges[e]};
-      assign row_hit[e] = locked[e] && (mtx_addr >= dir_base[e]) && ({{(END_W - DBD_MTX_AW) {1'b0}}, mtx_addr} < row_end);
+      assign row_in[e] = (mtx_addr >= dir_base[e]) && ({{(END_W - DBD_MTX_AW) {1'b0}}, mtx_addr} < row_end);
     end
   endgenerate
 
-  wire mtx_refused = cfg_write & (|row_hit);
-  wire dir_refused = cfg_write & (locked[dir_entry] | (dir_word == LDPC_DIR_WORD_USE));
-  wire mtx_go = take & in_matrix & ~mtx_refused;
-  wire dir_go = take & in_dir & ~dir_refused & cfg_write;
+  // REFUSALS
+  // hdr_code_pend arrives late in the clock from the hdr pass decision, so every term without it
+  // is kept apart and the pending codes gate the port and directory writes in the last gates.
+  (* keep *) wire mtx_held_hit = cfg_write & (|(row_in & held));
+  (* keep *) wire [DBD_NCODE-1:0] mtx_pend_rows = {DBD_NCODE{cfg_write}} & row_in;
+  (* keep *) wire mtx_go_free = take & in_matrix & ~mtx_held_hit;
+  (* keep *) wire dir_held_hit = cfg_write & (held[dir_entry] | (dir_word == LDPC_DIR_WORD_USE));
+  (* keep *) wire dir_go_free = take & in_dir & cfg_write & ~dir_held_hit;
+  wire mtx_pend_hit = |(mtx_pend_rows & hdr_code_pend);
+  wire dir_pend_hit = cfg_write & hdr_code_pend[dir_entry];
+  wire mtx_refused = mtx_held_hit | mtx_pend_hit;
+  wire dir_refused = dir_held_hit | dir_pend_hit;
+  wire mtx_go = mtx_go_free & ~mtx_pend_hit;
+  wire dir_go = dir_go_free & ~hdr_code_pend[dir_entry];
 
   // MATRIX RAM
   // The configuration bus takes the port for one clock and the prefetch waits.
