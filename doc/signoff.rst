@@ -21,12 +21,10 @@ It runs outside CI and takes about an hour on 3 jobs.
 Synthesis results
 -----------------
 
-The figures are the worst slack after synthesis, port buffering and electrical repair, without wires.
-The unit figures come from ``make synth`` on the RTL of commit ``8e9996a``. The later RTL changes, the marker fix in ``dbd_det_buf`` (DR-61) and the short-disable fix in ``dbd_det_ctx`` (DR-62), have not been synthesized.
-ddc, mf, btp, dmp, sch and ldpc have the sources of the run before and were synthesized again in one call with 2 jobs, where ddc took 35 minutes of Yosys.
-det, lre, hdr, trk and out were synthesized after this revision's changes, beside three layout runs.
-The column "Setup in the whole block" is of the revision of commit ``bd1f5ed``. The block step of this revision (``SYNTH_UNITS=top``, under a 16 GB limit after a first attempt beside the layout runs was stopped by the kernel for lack of memory) gives +1.03 ns on 2,405,534 cells with no failing endpoint, again on det's ``u_samp.win_word`` into ``fill_word``, and per unit +5.06 (ddc), +4.00 (mf), +2.60 (btp), +1.03 (det), +1.75 (lre), +6.02 (hdr), +3.96 (trk), +4.65 (dmp), +2.74 (sch), +1.51 (ldpc) and +2.67 ns (out).
-Against the unit models of this revision (``SYNTH_BLOCK=models``, which the block step runs first), the worst path between units is the ``paddr`` input into out with +4.11 ns of setup, and hold is -0.58 ns before hold repair (``u_out/cfg_wdata`` into btp).
+The figures are the worst slack after synthesis, port buffering and electrical repair, without wires, against the split port budgets.
+Every unit netlist below matches the digest of this revision's sources.
+det and ldpc were synthesized after their last changes, and the other units on the RTL of commit ``4693195``, which is this revision's for them.
+The runs used 2 or 3 jobs beside three layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -36,8 +34,7 @@ Against the unit models of this revision (``SYNTH_BLOCK=models``, which the bloc
      - SRAM macros
      - Std-cell area (mm2)
      - SRAM area (mm2)
-     - Setup, unit (ns)
-     - Setup in the whole block (ns)
+     - Setup (ns)
      - Hold (ns)
    * - ddc
      - 667,192
@@ -45,7 +42,6 @@ Against the unit models of this revision (``SYNTH_BLOCK=models``, which the bloc
      - 7.85
      - 0
      - +4.17
-     - +5.06
      - +0.24
    * - mf
      - 308,194
@@ -53,7 +49,6 @@ Against the unit models of this revision (``SYNTH_BLOCK=models``, which the bloc
      - 3.70
      - 0
      - +3.98
-     - +4.00
      - +0.24
    * - btp
      - 18,847
@@ -61,15 +56,13 @@ Against the unit models of this revision (``SYNTH_BLOCK=models``, which the bloc
      - 0.31
      - 0.49
      - +2.60
-     - +2.60
      - -0.78
    * - det
-     - 411,698
+     - 413,785
      - 3
-     - 4.86
+     - 4.88
      - 1.25
-     - +1.13
-     - +0.69
+     - +0.61
      - -0.81
    * - lre
      - 192,507
@@ -77,15 +70,13 @@ Against the unit models of this revision (``SYNTH_BLOCK=models``, which the bloc
      - 2.34
      - 0.19
      - +1.83
-     - +0.93
      - -0.73
    * - hdr
      - 25,019
      - 1
      - 0.43
      - 0.10
-     - +2.47
-     - +6.04
+     - +1.47
      - -0.76
    * - trk
      - 232,380
@@ -93,55 +84,53 @@ Against the unit models of this revision (``SYNTH_BLOCK=models``, which the bloc
      - 2.75
      - 0.53
      - +1.78
-     - +4.12
      - -0.59
    * - dmp
      - 151,138
      - 0
      - 1.68
      - 0
-     - +3.17
-     - +4.65
+     - +1.81
      - +0.24
    * - sch
      - 95,172
      - 12
      - 1.38
      - 3.53
-     - +1.51
-     - +2.73
+     - +1.47
      - -0.79
    * - ldpc
-     - 164,258
+     - 164,417
      - 74
      - 2.02
      - 5.39
-     - +1.51
-     - +1.51
+     - +1.14
      - -0.76
    * - out
-     - 123,030
+     - 124,723
      - 7
-     - 1.65
+     - 1.66
      - 0.67
-     - +2.75
-     - +2.67
+     - +2.35
      - -0.76
-   * - block
-     - 2,409,405
+   * - units
+     - 2,393,374
      - 102
-     - 29.10
+     - 29.0
      - 12.15
      -
-     - +0.69, no failing endpoint
-     - -0.81
+     -
+
+The worst setup path of det runs from the sample window of ``dbd_det_samp`` (``u_samp.win_word``) into the fill distance of the sample buffer (``fill_word``), 91 cells deep.
+The worst path of ldpc runs from the ``hdr_code_pend`` input into the matrix prefetch address, and of hdr from the ``ldpc_dir`` input through the code directory check to the ``hdr_code_pend`` output, both under the split budgets.
+The worst path of trk is the ``dmp_seg_ready`` port into the segment scheduler.
+
+The model step on these netlists (``make synth SYNTH_UNITS=top SYNTH_BLOCK=models``) gives +4.06 ns of setup between units (the ``paddr`` input into out), -0.58 ns of hold before hold repair (``u_out/cfg_wdata`` into btp) and the reset release of section Reset release.
+The whole-block step was not run on this revision, because it needs 16 to 18 GB and the layout runs held the machine.
+On the RTL of commit ``8e9996a`` it gave +1.03 ns of setup on 2,405,534 cells with no failing endpoint, on the same det path.
 
 Hold is timed before clock-tree synthesis and hold repair, so the hold times of the SRAM data inputs show as negative here.
 Hold repair runs only in ``make pnr``.
-
-The worst setup path of trk as a unit is the ``dmp_seg_ready`` port into the segment scheduler.
-The worst setup path of ldpc runs from the matrix macro output into the prefetch layer register.
-The worst setup path of hdr as a unit runs from the ``ldpc_dir`` input through the code directory check (DR-59) to the ``hdr_code_pend`` output, which the port budgets give 3.75 ns.
 
 Timing limits
 -------------
@@ -226,7 +215,7 @@ Every other port keeps 3.75 ns on both sides.
 We found these ports in the unit netlists of ``make synth``.
 In each unit we took the worst path of every port with OpenSTA, counted the cells on it other than buffers and inverters, and listed the inputs that reach an output without a flop.
 The paths between the listed ports were then timed against the unit models in the model step.
-The table gives the logic of each side and the slack in the block at the slow corner, without wires, on the RTL of commit ``4693195``, before the det and ldpc fixes DR-63 to DR-68 of this revision, which change no port named here.
+The table gives the logic of each side and the slack in the block at the slow corner, without wires, on the RTL of commit ``4693195``. The det and ldpc fixes that came after it change no port named here, and the ldpc load of ``sch_ldpc_wgnt`` is now shorter (section Layout results).
 The driver column is the delay from the clock to the driver's output, and the load column is the share the load needs up to its flop, including the setup time.
 
 .. list-table::
@@ -335,7 +324,7 @@ The driver column is the delay from the clock to the driver's output, and the lo
      - +8.99
 
 Every side fits its budget with at least 1.2 ns to spare, so no register was needed.
-The unit column of section Synthesis results was timed against the 30% budgets. Against the budgets above the five units have this setup slack in ``make synth`` (slow corner, no wires):
+Against these budgets the five units have this setup slack in ``make synth`` (slow corner, no wires, section Synthesis results):
 
 .. list-table::
    :header-rows: 1
@@ -347,8 +336,8 @@ The unit column of section Synthesis results was timed against the 30% budgets. 
      - +1.47
      - ``ldpc_dir`` through the pass decision to ``hdr_code_pend``
    * - ldpc
-     - +1.24
-     - ``hdr_code_pend`` through the locked term to the directory
+     - +1.14
+     - ``hdr_code_pend`` through the locked term to the matrix fetch address
    * - sch
      - +1.47
      - ``ldpc_wr_req`` through the arbiter to ``sch_out_gnt``
