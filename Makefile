@@ -4,7 +4,7 @@ export TMPDIR := /tmp
 TOP_F := rtl/dbd_top.f
 INC := -Irtl/include
 
-.PHONY: all lint test elab model mutants pnr pnr_report synth coverage gl_reset gl_test clean
+.PHONY: all lint test elab model mutants pnr pnr_report subunit_ports synth coverage gl_reset gl_test clean
 
 all: lint elab test
 
@@ -94,6 +94,11 @@ pnr:
 # only the rows of PNR_UNITS when it is set.
 pnr_report:
 	scripts/pnr_report.sh $(PNR_UNITS)
+
+# Ports between the sub-units of a unit laid out in parts that have logic on both sides, or logic
+# at the unit top, must match syn/subunit_ports.txt. SUBUNIT_UNITS=det checks one unit.
+subunit_ports:
+	scripts/subunit_ports.py $(SUBUNIT_UNITS)
 
 # GATE LEVEL (outside CI)
 # The synthesized netlist through reset from unknown state in Icarus, and one top-level test.

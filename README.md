@@ -70,6 +70,7 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 | `make synth` | Yosys and OpenSTA on every unit and the whole block at full size, and fails on a Yosys warning that `syn/elab_waivers.txt` and `syn/flow_waivers.txt` do not waive |
 | `make pnr UNIT=x` | the OpenROAD flow on one unit or sub-unit |
 | `make pnr_report` | the layout table below from the finished runs of `LAYOUT_UNITS`, and fails on a warning of their synthesis logs without a waiver |
+| `make subunit_ports` | the ports between the layout sub-units of mf, det, lre, trk and dmp with logic on both sides or at the unit top, checked against `syn/subunit_ports.txt` |
 | `make gl_reset` | the synthesized netlist from X through reset in Icarus |
 | `make gl_test` | `one_carrier_qpsk` on the synthesized netlist in Verilator |
 
