@@ -353,6 +353,184 @@ Neither holds the top-level wiring between the units.
 The budgets changed the constraints of the hdr, ldpc, sch, out and dmp_stage runs, whose rows in the README were made under the 30% budgets.
 ``make pnr_report`` times every final layout against the current ``syn/constraint.sdc``, so it checks those runs against the new budgets when it reads them again.
 
+Ports between sub-units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The sub-unit runs of mf, det, lre, trk and dmp give every sub-unit port the 3.75 ns of a unit port, and only ``buf_rdata`` of det_buf has a split budget.
+A port between two sub-units therefore has the same problem wherever the driving sub-unit reaches it through logic and the receiving one decodes it before a flop, and logic at a unit top between sub-units is in no run at all.
+No layout run bounds these paths. ``make synth`` of the unit times them whole, without wires, and it is their only check.
+
+``make subunit_ports`` finds them and fails on any that ``syn/subunit_ports.txt`` does not list, or on a listed one it no longer finds.
+It reads each sub-unit alone from its unit file list at full size, with the parameters of its instance, and maps it to generic gates in Yosys.
+An output is driven by a flop when only buffers and inverters lie between it and a flop, a macro or a constant, which is the rule of the ``PORTS`` check.
+An input loads only flops when it reaches nothing but flop data, enable and reset pins or macro inputs through buffers and inverters.
+Note that sg13g2 has no enable flop, so an enable input still passes a multiplexer in the netlist.
+The connections are followed through the unit top and its wrappers (``dbd_det_corr``, ``dbd_lre_engine``, ``dbd_trk_rd``), and through outputs that a sub-unit drives straight from an input.
+
+mf and dmp have none. Flops drive every port between the four dmp modules, and the one port between mf sub-units with logic behind it (``rrc_lead_valid`` of mf_ctl) loads only flops in mf_rrc.
+In the table, levels are the deepest generic gate count on that side, and a row of several ports gives the worst of them.
+The slack is the worst setup path in the unit netlist of ``make synth`` on the sources of this revision, slow corner, from the flops that feed the driving port to the flops that the port reaches.
+``make synth`` maps the whole unit at once, so the logic of both sides is merged and the port net is gone from its netlist.
+Every path through the port is among the paths counted, so the figure is a lower bound, and for ``samp_ready``, ``evt_ack`` of det_ctx and ``start`` of lre_ctrl, whose two flop sets partly lie in one sub-unit, it includes paths inside that sub-unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 20 20 20 12
+
+   * - Unit
+     - Driving sub-unit, port
+     - Receiving sub-unit, port
+     - Driving side
+     - Receiving side
+     - Slack (ns)
+   * - det
+     - det_acq ``acq_req``
+     - det_buf ``acq_req``
+     - run state, read and FIFO room (3 levels)
+     - request arbitration (4)
+     - +9.82
+   * - det
+     - det_acq ``corr_clear``
+     - det_taps ``clear``
+     - window start after the carrier pick (20)
+     - delay line clear (2)
+     - +7.37
+   * - det
+     - det_acq ``evt_code``
+     - det_regs ``acq_evt_code``
+     - two-input select of the disabled code (5)
+     - event merge select (1)
+     - +10.97
+   * - det
+     - det_ctx ``evt_req``, ``evt_vno``, ``evt_code``
+     - det_regs ``ctx_evt_req``, ``ctx_evt_vno``, ``ctx_evt_code``
+     - drop event search over the carriers (9 to 12)
+     - event merge select (1)
+     - +9.07
+   * - det
+     - det_ctx ``evt_req``
+     - det_ctx ``evt_ack``, a wire through det_regs
+     - drop event search (9)
+     - drop handshake (7)
+     - +5.17
+   * - det
+     - det_regs ``acq_evt_ack``
+     - det_acq ``evt_ack``
+     - ``acq_evt_req`` and not ``ctx_evt_req``, from det_acq and det_ctx (1)
+     - event handshake (6)
+     - +8.22
+   * - det
+     - det_ctx ``active``
+     - det_samp ``active``
+     - phase and symbol count compares (16)
+     - fetch decision (29)
+     - +3.16
+   * - det
+     - det_ctx ``win_flush``
+     - det_samp ``win_flush``
+     - phase compare (3)
+     - window clear (4)
+     - +4.79
+   * - det
+     - det_ctx ``loop_rd_slot``
+     - det_gardner ``rd_slot``
+     - 3-bit increment (2)
+     - slot select (3)
+     - +9.90
+   * - det
+     - det_samp ``ready``
+     - det_ctx ``samp_ready``
+     - word compare on ``pos_int`` of det_ctx (23)
+     - issue decision (41)
+     - +3.71
+   * - det
+     - det_sym ``loop_valid``
+     - det_gardner ``in_valid``
+     - valid and operation compare (3)
+     - loop input (1)
+     - +9.65
+   * - det
+     - det_winq ``head_entry``, ``head_valid``
+     - det_acq ``head_entry``, ``head_valid``
+     - queue head read and count compare (2)
+     - window preparation (16)
+     - +5.00
+   * - lre
+     - lre_buf ``engine_rdata_a``, ``engine_rdata_b``
+     - lre_ctrl ``rd_data_a``, ``rd_data_b``
+     - buffer select (1)
+     - normalization (35)
+     - +3.48
+   * - lre
+     - lre_buf ``engine_start``
+     - lre_ctrl ``start``
+     - buffer ready and not ``busy`` of lre_ctrl (4)
+     - state (4)
+     - +7.26
+   * - lre
+     - lre_ctrl ``busy``, ``rd_en_a``, ``rd_en_b``, ``rd_addr_b``
+     - lre_buf ``engine_busy``, ``engine_re_a``, ``engine_re_b``, ``engine_addr_b``
+     - state decode, read issue and index (2 to 10)
+     - start and read select (1 to 9)
+     - +5.86
+   * - lre
+     - lre_ctrl ``phase_advance``, ``phase_load``, ``phase_freq``
+     - lre_phase ``advance``, ``load``, ``freq``
+     - state decode and frequency rounding (2 to 8)
+     - phase step select (1)
+     - +8.36
+   * - lre
+     - lre_weigh ``busy``
+     - lre_ctrl ``weigh_busy``
+     - stage valids (4)
+     - state (5)
+     - +9.85
+   * - trk
+     - trk_rd_hdr ``hdr_e_total``
+     - trk_rd_req ``hdr_e_total``
+     - upper half of the energy sum (14)
+     - header sum (13)
+     - +6.22
+   * - trk
+     - trk_rd_req ``est_late_msum``
+     - trk_est ``est_late_msum``
+     - select on ``est_late_hdr`` of trk_est (1)
+     - magnitude sum (16)
+     - +6.63
+   * - trk
+     - trk_rd_sched ``job_done``
+     - trk_rd_req ``job_done``
+     - step compare (5)
+     - job end (1)
+     - +9.20
+   * - trk
+     - trk_rd_sched ``reading``
+     - trk_rd_burst ``reading``
+     - job type and step compare (7)
+     - read tag (1)
+     - +9.95
+   * - trk
+     - trk_rd_sched ``store_re``, ``store_raddr``
+     - trk_store ``store_re``, ``store_raddr``
+     - region base plus read pointer (11)
+     - bank select (7)
+     - +6.53
+   * - trk
+     - trk_store ``unit_push_valid``, ``pilot_push_valid``
+     - trk_rd_sched ``unit_push_valid``, ``pilot_push_valid``
+     - type decode of the CORDIC result (2)
+     - queue write (2)
+     - +9.27
+
+Logic at the unit tops is in no run either:
+
+* The interpolator valid in ``dbd_det`` (``iss_valid`` and a compare of ``iss_op``, 3 levels) between det_ctx flops and det_interp, with +10.17 ns or more.
+* The correlator input control in ``dbd_det_corr``, which takes ``corr_valid`` and ``corr_clear`` of det_acq (21 and 20 levels) through one gate into its input register, with +7.11 ns.
+* The start of lre_weigh in ``dbd_lre_engine`` from the lre_ctrl flops ``c6_valid`` and ``c6_last``, with +10.24 ns.
+* The CORDIC at the trk top, whose first stage takes the trk_wr flops ``ev_x`` and ``ev_y`` through 9 levels, with +7.52 ns. Its own pipeline and output registers (``blk_*``) are in no run, and its outputs reach trk_rd_sched through trk_store.
+
+The worst boundary path of det is still the sample buffer read data ``buf_rdata`` into det_samp (+2.29 ns), which has its own budget.
+
 Reset release
 -------------
 
