@@ -568,7 +568,7 @@ Runs
      - ``dbd_mf`` holds only connections. ``mf_ctl`` is 37,665 cells and runs whole, because at fewer carriers its 3-bit carrier index could point past the per-carrier arrays. The I and Q Farrow components are identical. Each RRC product and delay-line lane is the full-size one and the first adder group of 5 is complete, and the line RAMs take the low bit of the carrier number (``MF_INDEX_W``).
    * - det
      - ``det_taps`` (the correlator's tap array, 15 of 95 taps), ``det_metric``, ``det_acq``, ``det_regs``, ``det_sym``, ``det_samp``, ``det_ctx``, ``det_gardner``, ``det_buf`` and ``det_winq`` at full size, and ``det_interp`` (on-time point only)
-     - The unit top holds only instances and wires. Every tap is the same delay pair, term select and adder input, and both adder levels keep their groups of 4. At 15 taps the final sum adds 1 group instead of 6, and the leaving-tap select of the power window has 16 inputs instead of 96, so their full-size timing is from ``make synth``. The correlator's own pipeline control (input register, valid, last and offset delays, output register) is in no run and is timed by ``make synth`` only. The interpolator's mid-point is the same circuit as its on-time point.
+     - The unit top holds instances, wires and the interpolator's valid decode (section Ports between sub-units). Every tap is the same delay pair, term select and adder input, and both adder levels keep their groups of 4. At 15 taps the final sum adds 1 group instead of 6, and the leaving-tap select of the power window has 16 inputs instead of 96, so their full-size timing is from ``make synth``. The correlator's own pipeline control (input register, valid, last and offset delays, output register) is in no run and is timed by ``make synth`` only. The interpolator's mid-point is the same circuit as its on-time point.
    * - lre
      - ``lre_buf`` (preamble buffers, replay, forward queue and its two macros) at 32 of 96 entries, ``lre_corr`` at 4 of 8 lanes, and ``lre_ctrl``, ``lre_weigh``, ``lre_phase`` and ``lre_derot`` at full size
      - The engine is four modules joined by a wrapper (124,046 cells as one design). The preamble buffers are flop arrays (96,454 cells at full depth). At 32 entries the address width, the queue macros and the control are full size, so the full-depth read select is timed by ``make synth``. The buffers take the low 5 bits of their 7-bit addresses, so no address points past them. The 8 lanes are identical, and the operand broadcast reaches 4 of them instead of 8.

@@ -84,7 +84,7 @@ LAYOUT_LIST_dmp_metric = dmp
 LAYOUT_LIST_dmp_demap = dmp
 
 # det: each shared engine is near or past the limit alone, so det is laid out module by module.
-# The unit top holds only instances and wires. The correlator alone is 81,200 cells at 15 taps,
+# The unit top holds instances, wires and one valid decode. The correlator alone is 81,200 cells at 15 taps,
 # so its tap array and its metric run alone, the tap array with 15 of its 95 taps, because every
 # tap is the same delay pair, term select and adder input.
 LAYOUT_LIST_det_taps = det

@@ -107,7 +107,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | hdr, btp | whole | under 40,000 cells |
 | ddc | reduced: 1 of 8 slots, 1 of 7 halfband stages | identical slots |
 | mf | sub-units: `mf_ctl`, `mf_farrow` (one component), `mf_rrc` (2 carriers, 9 taps) | top holds only connections |
-| det | 11 sub-units, `det_taps` at 15 of 95 taps, `det_interp` at its on-time point | top holds only instances, identical taps |
+| det | 11 sub-units, `det_taps` at 15 of 95 taps, `det_interp` at its on-time point | top holds instances and one valid decode, identical taps |
 | lre | 6 sub-units, `lre_buf` at 32 of 96 entries, `lre_corr` at 4 of 8 lanes | identical entries and lanes |
 | trk | 8 sub-units at full size | shared engines have no size of their own |
 | dmp | its 4 modules at full size | flops at every boundary |
