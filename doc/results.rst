@@ -2,8 +2,7 @@ Results
 =======
 
 Every figure below names the make target that measured it.
-The CI figures are of commit ``994cd34`` (section CI run), whose RTL, testbenches, model and scripts are those of this revision except where this note says otherwise.
-The throughput and isolation figures are of the CI run of commit ``82672c7``, whose RTL differs from this revision in the fixes DR-63 to DR-68, and their scenarios pass unchanged in the CI run of ``994cd34``. The other requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged in that CI run.
+The CI figures, and the throughput and isolation figures, are of commit ``f4f5075`` (section CI run), whose RTL, testbenches, model and scripts are those of this revision. The other requirement targets were measured on the sources of commit ``5837981`` unless a row names another revision, and their scenarios pass unchanged in that CI run.
 Between ``5837981`` and ``e2c8c7b`` (section CI time), trk fetches its estimate sums at the CORDIC output with every trk seed bit-exact, ldpc takes a min-sum offset per layer with the eight codes that keep offset 1 decoding as before (DR-57), and the random scenarios aim headers to force overruns after admission.
 Where this note says "the revision before", it means the revision before the one of commit ``5837981``.
 Synthesis, layout and the gate-level checks have their own note (Sign-off).
@@ -12,9 +11,9 @@ CI run
 ------
 
 ``.ci/run`` installs what is missing and runs ``make lint elab test coverage formal mutants``.
-We ran it on a clean clone of commit ``994cd34``, with an empty HOME and an empty ccache cache, on the eight-core machine beside three layout runs, so cores, memory and disk were shared.
-It was green in about 2,820 s, or 47 minutes.
-The commits after ``994cd34`` change documents, layout settings and ``scripts/pnr_report.sh``, and add the model script ``dv/model/measure_gardner.py`` to ``dv/tests.txt``, which passed alone in 3 s and was not part of this CI run.
+We ran it on a clean clone of commit ``f4f5075``, with an empty HOME and an empty ccache cache, on the eight-core machine beside two layout runs and the whole-block gate-level test, so cores, memory and disk were shared.
+It was green in 2,517 s, or 42 minutes.
+The commits after ``f4f5075`` change documents only.
 
 .. list-table::
    :header-rows: 1
@@ -25,24 +24,24 @@ The commits after ``994cd34`` change documents, layout settings and ``scripts/pn
      - Result
    * - Lint, Verilator ``-Wall`` and slang ``-Weverything``
      - ``make lint``
-     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros, and ``sw/dbd_regs.h`` compiles and agrees with the register map of the model (41 s).
+     - No unwaived warning on the top level, the 11 unit file lists and the top with SRAM macros, and ``sw/dbd_regs.h`` compiles and agrees with the register map of the model (39 s).
    * - Elaboration
      - ``make elab``
-     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (20 s).
+     - No latch, loop, undriven or multiply driven net, and no Yosys warning that ``syn/elab_waivers.txt`` does not waive (17 s).
    * - Tests
      - ``make test``
-     - All 203 entries of ``dv/tests.txt`` pass (136 unit and back-end runs with the ``meet_*`` benches, 63 top-level scenarios, 4 model scripts), none marked known, and no build, run or model warning (2,215 s).
+     - All 205 entries of ``dv/tests.txt`` pass (137 unit and back-end runs with the ``meet_*`` benches, 63 top-level scenarios, 5 model scripts), none marked known, and no build, run or model warning (1,990 s).
    * - Line and branch coverage of the RTL
      - ``make coverage``
-     - 99.0% of lines (8,250 of 8,330) and 98.5% of branches (4,000 of 4,062), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 23 of 23 unit checker cover points are hit (10 s).
+     - 99.0% of lines (8,250 of 8,330) and 98.5% of branches (4,000 of 4,062), every exclusion with its reason in ``dv/coverage_waivers.txt``. 24 of 24 cover points of the test plan and 24 of 24 unit checker cover points are hit (5 s).
    * - Formal
      - ``make formal``
-     - 11 SymbiYosys tasks pass (294 s). The dispatch wait bound (2 VNOs), the record order (2 VNOs, 8 descriptors) and the codeword exit with its page counts (2 VNOs, 6 pages, 8 descriptors) are proved by k-induction, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
+     - 11 SymbiYosys tasks pass (221 s). The dispatch wait bound (2 VNOs), the record order (2 VNOs, 8 descriptors) and the codeword exit with its page counts (2 VNOs, 6 pages, 8 descriptors) are proved by k-induction, the page, dispatch-rule and out record tasks are bounded at 14 to 32 clocks, and three reachability tasks fail as they must (Formal checks of dbd_sch and dbd_out).
    * - Mutants
      - ``make mutants``
-     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (234 s).
+     - 30 deliberate faults of ``dv/mutants.tsv``: 23 killed, M12, M13, M22, M28 and M30 proved equivalent by eqy, and M03 and M11 waived with their reasons. A mutant counts as killed only when its test reports FAIL (244 s).
 
-On commit ``82672c7`` the same run beside three layout runs was green in 2,460 s with 192 entries, on commit ``d93f0db`` beside three layout runs was green in 2,114 s with 178 entries, on commit ``a7d84e1`` beside three layout runs and the whole-block gate-level test was green in 2,635 s with 173 entries, on commit ``815d522`` beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
+On commit ``994cd34`` the same run beside three layout runs was green in 2,820 s with 203 entries, on commit ``82672c7`` beside three layout runs was green in 2,460 s with 192 entries, on commit ``d93f0db`` beside three layout runs was green in 2,114 s with 178 entries, on commit ``a7d84e1`` beside three layout runs and the whole-block gate-level test was green in 2,635 s with 173 entries, on commit ``815d522`` beside three layout runs and a ``make synth`` run was green in 2,001 s with 170 entries, on commit ``f5c78e8`` beside three layout runs and the whole-block gate-level test was green in 5,525 s with 157 entries, and on ``e2c8c7b``, held to two cores, in 4,226 s with 148 entries.
 
 The coverage note (Coverage, section Results) gives a per-unit table from an earlier run, which predates these figures.
 
@@ -60,16 +59,16 @@ The requirement targets are measured by ``make test``, except the decoding loss,
      - Measured
    * - Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop
      - ``make test`` (``top target_throughput``)
-     - 384 of 384 bursts give bit-exact records through the whole block, no drop, 5.08 iterations on average at Es/N0 = 12.5 dB, 16 records failing their CRC as in the model, decoder load 27.8%.
+     - 384 of 384 bursts give bit-exact records through the whole block, no drop, 4.06 iterations on average at Es/N0 = 12.5 dB, 2 records failing their CRC as in the model, decoder load 23.7%.
    * -
      - ``make test`` (``backend throughput``)
      - 112 of 112 records bit-exact on the back-end harness, no drop, 5.73 iterations on average at Es/N0 = 11.0 dB (model 5.71), 542.6 decoder clocks per codeword, decoder load 29.3%.
    * - Isolation: A at the cap and over capacity, B loses nothing, every 160,000-clock window within 10% of the share
      - ``make test`` (``top target_isolation``)
-     - B lost nothing. Worst window share A 1.031, B 0.969 over 457 windows with both backlogged (3 disjoint). 134 A records at the cap, each bit-exact to the model. Decoder load 98.0%.
+     - B lost nothing. Worst window share A 1.031, B 0.969 over 460 windows with both backlogged (3 disjoint). 134 A records at the cap, each bit-exact to the model. Decoder load 98.0%.
    * -
      - ``make test`` (``top target_isolation_no_loss``)
-     - B's 96 records all kept with every CRC passing beside A at 104% of the decoder. 224 A records at the cap, each bit-exact to the model.
+     - B's 96 records all kept with every CRC passing beside A at 104% of the decoder. 222 A records at the cap, each bit-exact to the model.
    * -
      - ``make test`` (``backend isolation``)
      - B lost nothing. Worst window share A 1.026, B 0.974 over 431 windows with both backlogged.
@@ -418,7 +417,7 @@ Other figures
 Tests
 -----
 
-``dv/tests.txt`` has 204 entries: 136 unit lines (96 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 63 top-level scenarios and 5 model scripts.
+``dv/tests.txt`` has 205 entries: 137 unit lines (97 seeds of the unit benches, 38 same-clock tests of the ``meet_*`` benches and 2 back-end runs), 63 top-level scenarios and 5 model scripts.
 
 The top-level testbench compares records, statistics and window counts bit-exact with the reference model in all 63 top-level scenarios, except the outcomes that a scenario leaves to the checking mode or checks by register reads (``car_ctrl_rewrite_in_flight`` reads the drop counters of its VNO 1).
 Every default code appears in the records of the random top-level scenarios.

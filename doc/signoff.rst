@@ -100,11 +100,11 @@ The runs used 2 or 3 jobs beside three layout runs.
      - +1.47
      - -0.79
    * - ldpc
-     - 164,417
+     - 164,537
      - 74
-     - 2.02
+     - 2.01
      - 5.39
-     - +1.14
+     - +1.58
      - -0.76
    * - out
      - 124,723
@@ -114,7 +114,7 @@ The runs used 2 or 3 jobs beside three layout runs.
      - +2.35
      - -0.76
    * - units
-     - 2,393,374
+     - 2,393,494
      - 102
      - 29.0
      - 12.15
@@ -122,12 +122,11 @@ The runs used 2 or 3 jobs beside three layout runs.
      -
 
 The worst setup path of det runs from the sample window of ``dbd_det_samp`` (``u_samp.win_word``) into the fill distance of the sample buffer (``fill_word``), 91 cells deep.
-The worst path of ldpc runs from the ``hdr_code_pend`` input into the matrix prefetch address, and of hdr from the ``ldpc_dir`` input through the code directory check to the ``hdr_code_pend`` output, both under the split budgets.
+The worst path of ldpc runs from the matrix macro output into the prefetch layer register, and of hdr from the ``ldpc_dir`` input through the code directory check to the ``hdr_code_pend`` output under the split budgets.
 The worst path of trk is the ``dmp_seg_ready`` port into the segment scheduler.
 
 The model step on these netlists (``make synth SYNTH_UNITS=top SYNTH_BLOCK=models``) gives +4.06 ns of setup between units (the ``paddr`` input into out), -0.58 ns of hold before hold repair (``u_out/cfg_wdata`` into btp) and the reset release of section Reset release.
-The whole-block step was not run on this revision, because it needs 16 to 18 GB and the layout runs held the machine.
-On the RTL of commit ``8e9996a`` it gave +1.03 ns of setup on 2,405,534 cells with no failing endpoint, on the same det path.
+The whole-block step on these netlists (``make synth SYNTH_UNITS=top``, 673 s of repair and timing under the 18 GB limit beside one layout run) gives +0.61 ns of setup on 2,409,566 cells with no failing endpoint, recovery included, on the same det path. The worst path ending in each unit has +5.06 (ddc), +4.00 (mf), +2.60 (btp), +0.61 (det), +1.75 (lre), +6.02 (hdr), +3.96 (trk), +4.65 (dmp), +2.74 (sch), +1.58 (ldpc) and +2.74 ns (out).
 
 Hold is timed before clock-tree synthesis and hold repair, so the hold times of the SRAM data inputs show as negative here.
 Hold repair runs only in ``make pnr``.
@@ -336,8 +335,8 @@ Against these budgets the five units have this setup slack in ``make synth`` (sl
      - +1.47
      - ``ldpc_dir`` through the pass decision to ``hdr_code_pend``
    * - ldpc
-     - +1.14
-     - ``hdr_code_pend`` through the locked term to the matrix fetch address
+     - +1.58
+     - the matrix macro output into the prefetch layer register (``hdr_code_pend`` no longer the worst, section Layout results)
    * - sch
      - +1.47
      - ``ldpc_wr_req`` through the arbiter to ``sch_out_gnt``
@@ -606,7 +605,7 @@ Layout results
 The table of the README is written by ``make pnr_report`` from the final reports of each run.
 We ran ``make pnr`` at three threads, three runs at a time, on copies of this revision's sources, beside synthesis, gate-level and CI runs.
 The rows of the other units come from earlier sessions on sources that this revision leaves unchanged for them, and their run folders are on another machine, so those rows are kept as written then.
-The port budgets of section Port budgets came after those runs, so the rows of hdr, sch and dmp_stage, whose ports they change, were made under the 30% budgets.
+Every unit whose ports the split budgets of section Port budgets change (hdr, ldpc, sch, out and dmp_stage) was laid out again under them.
 
 Runs on the sources of this revision, timed by ``make pnr_report`` against the current constraints:
 
@@ -614,14 +613,19 @@ Runs on the sources of this revision, timed by ``make pnr_report`` against the c
 * det_ctx (DR-65 and DR-67) meets every check (+0.95 ns of slow setup, +0.32 ns of slow hold). Its snapshot predates the addition of ``dbd_det_frac_rom.v`` to the det file list, which det_ctx does not use.
 * det_samp (the sample window emptied between bursts, DR-66) meets every check (+0.12 ns of slow setup, +0.39 ns of slow hold).
 * det_acq (DR-65, DR-66 and the peak fraction table of DR-68) meets every check (+0.31 ns of slow setup, +0.31 ns of slow hold).
-* ldpc (8 lanes, DR-63) ended global routing with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116), where the run before on nearly the same netlist had none. Allowing congestion in the first global route did not help, because the flow's incremental route after power recovery stops on any overflow. It was resumed from the clock tree with 85% of the upper layers for signals (``GRT_UPPER_ADJUSTMENT``, applied again before global routing) and routed with no DRC error. Its placement and repair ran under the 30% port budgets, and against the split budgets of section Port budgets it misses setup by 1.61 ns at the slow corner and hold by 0.071 ns at the fast one. Its paths have not been read yet.
-* hdr was started under the split port budgets and had not finished, and dmp_stage and sch were not started, so their rows were made under the 30% budgets.
+* hdr meets every check under the split budgets (+0.38 ns of slow setup, +0.05 ns slow and +0.04 ns fast hold). Its worst paths end at ``hdr_code_pend``, from the ``ldpc_dir`` input through the pass decision (+0.03 ns after global routing) and from its own header registers (+0.21 ns). The run was resumed in detailed routing after the session before ended there.
+* dmp_stage meets every check under the split budgets (+0.59 ns of slow setup, +0.27 ns slow and +0.15 ns fast hold).
+* sch (32 descriptors) meets every check under the split budgets with the repair after global routing at 0.9 ns on top of its clock-tree hook (section Hold hook): +0.70 ns of slow setup, +0.07 ns slow and +0.16 ns fast hold. The hook after global routing added 194 hold buffers. Its worst setup path before detailed routing ran from the ``dmp_wr_req`` input through the select of the write accumulator (-0.002 ns there). The run took 93 minutes, 51 of them in detailed routing.
+* ldpc (8 lanes) was laid out four times on the write-back fix (DR-63). The first run, placed under the 30% budgets, ended global routing with 11 overflow in a few Metal3 to Metal5 cells (GRT-0116) and routed after a resume with 85% of the upper layers for signals (``GRT_UPPER_ADJUSTMENT``, applied again before global routing). Against the split budgets it missed setup by 1.61 ns on the ``sch_ldpc_wgnt`` input, which reached the hard-decision bank read address through the write-back read enable and 128 select lines. The bank address now follows the write-back phase, and the grant only enables the read.
+* The second run met setup on that path and missed it by 0.41 ns after global routing on the matrix macro address, from ``hdr_code_pend`` through the directory lock and the fetch grant. Its clock-tree hook at 0.4 ns on every macro had put two hold buffers (1.3 ns) on the shared end of that path. We stopped it there and resumed from the clock tree with the hook on the posterior and FIFO macros only (``HOLD_MACRO_CELLS_ldpc``), which left -0.17 ns on the same path, now through 17 cells of lock logic. The refusal terms of ``dbd_ldpc_cfg`` were then regrouped so that ``hdr_code_pend`` enters the matrix port and directory write decisions in their last gates, which Yosys proves equivalent to the old module.
+* The fourth run, on this revision, meets setup (+0.65 ns slow) with no DRC error, and misses hold by 0.081 ns (slow) and 0.090 ns (fast) on the data and enable inputs of the sign and check-node macros, which the narrowed hook left out and which met hold in the first run. It is listed in the known issues. A hook on every macro but the matrix macro is the next step.
+
 Runs of earlier revisions, whose rows stand for the units not laid out again:
 
 * lre_ctrl meets every check (+1.63 ns of slow setup). Its earlier run missed setup by 0.63 ns on the path from the ``rd_data_b`` input through the normalization to the ``norm_b`` outputs, which had no flop inside the sub-unit. The correlator read is now normalized and registered before the lag line, which adds one clock to the estimate (581 clocks at L0 = 96).
 * trk_store meets every check (+1.93 ns). Its earlier run missed setup by 0.25 ns on the symbol store macro's read data, which went through the bank select straight to ``store_rdata``. The store now registers the read word, and trk_rd_hdr and trk_rot drop one input register each, so trk keeps its clock counts. trk_rd_hdr, laid out again for that change, meets every check.
 * lre_corr (4 lanes), trk_rd_sched and ldpc (8 lanes, without the repair after global routing) meet every check. ldpc has the smallest hold margins of the table, +0.04 ns at both corners.
-* sch (32 descriptors) stopped in global routing at 40 um macro halos, with 13,823 overflow in the 114 um channel between two LLR buffer macros whose pin edges face each other. With 120 um halos it routes with no DRC error and meets setup, but missed hold by 0.23 ns at the slow corner and 0.10 ns at the fast one, on the data inputs of its descriptor metadata macros (64 x 32 two-port, 0.65 ns of hold), after the flow's repair inserted 4,109 hold buffers to its 0.2 ns margin on estimated wires. Its third run, with the macro hold hook of section Hold hook at 0.5 ns, meets hold at the fast corner (+0.09 ns) and misses it by 0.08 ns at the slow one on one LLR buffer macro data input. That is the best figure, and it stands in the known issues.
+* sch (32 descriptors) stopped in global routing at 40 um macro halos, with 13,823 overflow in the 114 um channel between two LLR buffer macros whose pin edges face each other. With 120 um halos it routes with no DRC error and meets setup, but missed hold by 0.23 ns at the slow corner and 0.10 ns at the fast one, on the data inputs of its descriptor metadata macros (64 x 32 two-port, 0.65 ns of hold), after the flow's repair inserted 4,109 hold buffers to its 0.2 ns margin on estimated wires. Its third run, with the macro hold hook of section Hold hook at 0.5 ns, met hold at the fast corner (+0.09 ns) and missed it by 0.08 ns at the slow one on one LLR buffer macro data input. The run of this revision above meets hold.
 * lre_buf (32 entries) and trk_rot meet every check.
 * det_samp meets every check, with +0.10 ns of slow setup, and det_ctx meets every check.
 * hdr meets every check with the hold hook (+0.08 ns of slow hold), on the current RTL. Its run was resumed from global routing after the session before ended in detailed routing.
@@ -656,7 +660,7 @@ The error grows with the depth of the register tree, so 0.5 ns does not cover ev
 A unit of ``HOLD_GRT_UNITS`` runs ``syn/hold_repair_grt.tcl`` (``POST_GLOBAL_ROUTE_TCL``) after the flow's own repairs on the global-route wires. It repairs hold once more to the flow's margin, under ``HOLD_GRT_UNCERTAINTY_<unit>`` of extra hold uncertainty at the macro clock pins, with the same buffer limit as the clock-tree hook, and then legalizes and routes the changed nets incrementally.
 det_buf at 0.6 ns added 211 hold buffers and meets hold after detailed routing.
 sch and out at 0.45 ns added 70 and 21 and still missed by 0.09 and 0.16 ns, because the global-route estimate of their worst macro inputs was off by more than the uncertainty plus the margin (on out, the earlier run's worst input at global routing had +0.13 ns and the worst after detailed routing, another input of the same macros, -0.15 ns).
-out at 0.9 ns, in a new run from synthesis, added 187 hold buffers and meets hold after detailed routing (+0.50 ns slow, +0.21 ns fast) with +0.58 ns of slow setup. sch has not been run with it.
+out at 0.9 ns, in a new run from synthesis, added 187 hold buffers and meets hold after detailed routing (+0.50 ns slow, +0.21 ns fast) with +0.58 ns of slow setup. sch at 0.9 ns, with its clock-tree hook kept, added 194 and meets hold (+0.07 ns slow, +0.16 ns fast).
 
 Gate-level checks
 =================
@@ -770,12 +774,13 @@ What they do not check
 Gate-level results
 ------------------
 
-The netlists come from ``make synth`` runs on the RTL of commit ``8e9996a``. The det fixes DR-61 and DR-62 came later, and neither check has run on a netlist with them.
-ddc, mf, btp, dmp, sch and ldpc were synthesized on unchanged sources at the start of the session, and det, lre, hdr, trk and out again after their changes, and every unit netlist matches the digest of the current sources.
-On these netlists the whole block without buffers passes both checks, beside three layout runs and a CI run:
+The netlists are the unit netlists of section Synthesis results, all of this revision, linked by the top-level netlist of the model step (``make synth SYNTH_UNITS=top SYNTH_BLOCK=models``), which marks it current because the whole-block step did not run.
+On them the whole block without buffers passes both checks, beside two layout runs:
 
-* ``make gl_test GL_BUFFERS=0``: ``one_carrier_qpsk`` with 455 checks, 8 AXI bursts and 326 APB accesses, run in 2,561 s. Ten of the eleven unit libraries had been built ahead from the same unbuffered unit netlists with the same flags, so the script found their keys current, built trk and the testbench in 317 s, and the build time is not comparable with the runs below.
-* ``make gl_reset GL_BUFFERS=0 GL_MEM_GB=14``: every control output known in reset and for 64 clocks after, and the ID register read back, built in 147 s and run in 263 s.
+* ``make gl_reset GL_BUFFERS=0 GL_MEM_GB=14``: every control output known in reset and for 64 clocks after, and the ID register read back, built in 118 s and run in 94 s.
+* ``make gl_test GL_BUFFERS=0 GL_JOBS=2 GL_MEM_GB=10``: ``one_carrier_qpsk`` with 455 checks, 8 AXI bursts and 326 APB accesses, run in 1,048 s. The ten other unit libraries were current from the run below, so only ldpc and the testbench were built (179 s).
+
+The same pair passed before on the netlists of commit ``7d4e771``, beside three layout runs and a CI run, whose ldpc configuration block differs from this revision only in how its refusal terms are grouped. Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` prove the two versions of ``dbd_ldpc_cfg`` equivalent, with the matrix RAM replaced by a register model. There ``make gl_test`` built all eleven unit libraries and the testbench in 3,974 s and ran in 1,201 s, and ``make gl_reset`` built in 268 s and ran in 124 s.
 
 The gate-level checks use the top-level wiring netlist and the unbuffered unit netlists, as ``GL_BUFFERS=0`` always does.
 

@@ -29,7 +29,7 @@ It is Verilog-2005 for IHP SG13G2 on one 80 MHz clock, which is also the sample 
 
 ## Status
 
-This revision is not release 1.0, because `make pnr` is not met on every unit against this revision's sources and constraints, and `make synth` of the whole block and the gate-level checks ran on `8e9996a`, before the fixes DR-61 to DR-68. Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. Of the 38 runs of `LAYOUT_UNITS`, out, det_ctx, det_samp and det_acq were laid out again on this revision and meet every check. ldpc, laid out again after its write-back fix (DR-63) under the earlier budgets, misses setup by 1.61 ns against the split port budgets, sch misses hold by 0.08 ns on an SRAM macro data input after four attempts, and the rows of hdr, sch and dmp_stage were made under the earlier 30% port budgets (Known issues).
+This revision is not release 1.0, because one layout run misses hold: ldpc (8 lanes) by up to 0.09 ns on inputs of two of its SRAM macros (Known issues). Every feature of the requirements is in the RTL and tested at the top level, every target is measured by the make target named with it, and the known issues hold no data corruption or hang. `make synth` of every unit and of the whole block and both gate-level checks ran on this revision and pass. Of the 38 runs of `LAYOUT_UNITS`, out, det_ctx, det_samp, det_acq, hdr, dmp_stage, sch and ldpc were laid out on this revision under the split port budgets, and all but ldpc meet every check.
 
 ## Features
 
@@ -76,27 +76,27 @@ CI runs `.ci/run`, which installs what is missing and runs `make lint elab test 
 
 ## Results
 
-The CI rows and the target figures of `make test` are of `.ci/run` on a clean clone of commit `994cd34` (47 minutes on the shared eight-core machine beside three layout runs). The commits after it change documents, layout settings and `scripts/pnr_report.sh`, and add the model check `measure_gardner.py` to `dv/tests.txt`, which passed alone. The Results and Sign-off notes give the conditions and full tables.
+The CI rows and the target figures of `make test` are of `.ci/run` on a clean clone of commit `f4f5075` (42 minutes on the shared eight-core machine beside two layout runs and the whole-block gate-level test). The commits after it change documents only. The Results and Sign-off notes give the conditions and full tables.
 
 | Requirement | Measured | Make target |
 |---|---|---|
 | Lint, every waiver with a reason | no unwaived warning on the top, the 11 unit file lists and the top with SRAM macros, and the register header agrees with the model | `make lint` |
 | No latch, loop, undriven or multiply driven net | none | `make elab` |
-| Self-checking tests | all 203 entries of `dv/tests.txt` pass, 63 of them top-level scenarios, and no tool warning without a waiver | `make test` |
-| 90% of lines and branches, test plan cover points | 99.0% of lines, 98.5% of branches, 24 of 24 cover points, 23 of 23 checker cover points | `make coverage` |
+| Self-checking tests | all 205 entries of `dv/tests.txt` pass, 63 of them top-level scenarios, and no tool warning without a waiver | `make test` |
+| 90% of lines and branches, test plan cover points | 99.0% of lines, 98.5% of branches, 24 of 24 cover points, 24 of 24 checker cover points | `make coverage` |
 | Formal proofs, each depth stated | 11 SymbiYosys tasks pass, bounded or by k-induction | `make formal` |
 | 30 mutants, at most two waived | 23 killed, 5 proved equivalent by eqy, 2 waived | `make mutants` |
-| Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 5.08 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
+| Throughput: 8 carriers at 3 Msym/s, 16APSK rate 3/4, N = 1,536, no drop | 384 of 384 bursts bit-exact, no drop, 4.06 iterations on average at Es/N0 = 12.5 dB | `make test` (`target_throughput`) |
 | Isolation: B loses nothing, every 160,000-clock window within 10% | B lost nothing, worst window share A 1.031, B 0.969 | `make test` (`target_isolation`) |
 | Frequency: within 1.5 dB of the modified Cramer-Rao bound | 0.94 dB above the bound, fixed-point model | `make test` (`measure_freq.py`) |
 | Decoding: at most 0.25 dB from floating-point BP at 1% BLER | 0.03 to 0.17 dB for all 10 codes, fixed-point model (`ed59400`) | `make model` |
 | Decoder RTL bit-exact to that model | bit-exact in the ldpc unit tests | `make test` |
 | Es/N0 of records within +/-0.25 dB at any burst timing (specification) | -0.18 to +0.23 dB at 168 points from 0 to 15 dB, model; -0.05 dB through the block with bursts 0.3 sample off the grid | `make model` (`measure_esno_timing.py`), `make test` (`esno_off_grid`) |
-| Reset release and ports with logic on both sides | every unit meets recovery and removal from `rst_n` against its port budget, the synchronizer reaches every unit `rst_n` at 0.34 ns (+3.41 ns late, +0.14 ns early), and every such port has split budgets, worst boundary path +4.61 ns in the block without wires (RTL of `4693195`, before the det and ldpc fixes) | `make synth SYNTH_BLOCK=models` |
-| Full-size design synthesized and timed | +1.03 ns worst setup on the whole block at the slow corner, no failing endpoint, 2,405,534 cells (`8e9996a`) | `make synth` |
-| Layout: routed, no router DRC, no negative slack at either corner | out, det_ctx, det_samp and det_acq laid out on this revision meet every check, and ldpc misses setup by 1.61 ns against the split port budgets; of the other 33 rows, made on earlier sources, sch misses hold on an SRAM macro data input, and hdr, sch and dmp_stage predate the split port budgets (Layout) | `make pnr`, `make pnr_report` |
-| Netlist leaves reset from X with control outputs known | pass, whole block of `8e9996a` without buffers | `make gl_reset GL_BUFFERS=0` |
-| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of `8e9996a` without buffers | `make gl_test GL_BUFFERS=0` |
+| Reset release and ports with logic on both sides | every unit meets recovery and removal from `rst_n` against its port budget, and the synchronizer reaches every unit `rst_n` at 0.34 ns (+3.41 ns late, +0.14 ns early); every unit port with logic on both sides has split budgets, worst boundary path +4.61 ns in the block without wires (RTL of `4693195`); the 42 such paths between layout sub-units are timed by the unit synthesis only, worst +3.16 ns without wires | `make synth SYNTH_BLOCK=models`, `make subunit_ports`, `make synth` |
+| Full-size design synthesized and timed | +0.61 ns worst setup on the whole block at the slow corner, recovery included, no failing endpoint, 2,409,566 cells, and every unit meets setup against its split budgets | `make synth` |
+| Layout: routed, no router DRC, no negative slack at either corner | 37 of 38 rows meet every check; ldpc (8 lanes) meets setup (+0.65 ns) and misses hold by 0.081 ns (slow) and 0.090 ns (fast) on SRAM macro inputs (Layout) | `make pnr`, `make pnr_report` |
+| Netlist leaves reset from X with control outputs known | pass, whole block of this revision without buffers | `make gl_reset GL_BUFFERS=0` |
+| Netlist passes one top-level test | `one_carrier_qpsk` passes, 455 checks, whole block of this revision without buffers | `make gl_test GL_BUFFERS=0` |
 
 ## Layout
 
@@ -115,12 +115,12 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | ldpc | reduced: 8 of 64 lanes | identical lanes, every RAM at full depth |
 | out | reduced: 2 VNOs and 2 carriers | identical VNOs, bus ports and record store full size |
 
-`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of lre_ctrl, lre_corr, lre_buf, trk_store, trk_rd_hdr, trk_rd_sched, trk_rot, ldpc, det_samp, det_ctx, det_acq, det_buf, hdr, sch and out were laid out on the sources of this revision, and the other rows in earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings. The run folders of the earlier rows are on another machine. Rows of units whose sources this revision changed and that have no new run are left out (Known issues).
+`make pnr_report` writes the table below from the final reports of each run, timed against `syn/constraint.sdc`. The rows of out, det_ctx, det_samp, det_acq, hdr, dmp_stage, sch and ldpc were laid out on the sources and split port budgets of this revision. The other rows come from earlier sessions on sources that this revision leaves unchanged for their units, with the same effective flow settings, and their run folders are on another machine. Of those units only det_buf has a port whose budget the split budgets change (`buf_rdata`, which they loosen).
 
 <!-- pnr table begin -->
 | Unit | Size | Cells | Std-cell area (mm2) | Router DRC | Unrouted nets | Setup slow (ns) | Hold slow (ns) | Setup fast (ns) | Hold fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
-| hdr | full | 32583 | 0.534 | 0 | 0 | 0.711 | 0.084 | 3.168 | 0.067 |
+| hdr | full | 32611 | 0.534 | 0 | 0 | 0.377 | 0.046 | 2.415 | 0.035 |
 | btp | full | 21168 | 0.345 | 0 | 0 | 0.461 | 0.111 | 5.268 | 0.154 |
 | ddc | NCAR=1 DDC_NSTAGE=1 | 32294 | 0.436 | 0 | 0 | 2.740 | 0.312 | 6.245 | 0.155 |
 | mf_farrow | full | 12306 | 0.152 | 0 | 0 | 1.782 | 0.307 | 5.883 | 0.159 |
@@ -137,7 +137,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | det_acq | full | 40079 | 0.590 | 0 | 0 | 0.313 | 0.312 | 1.316 | 0.118 |
 | det_metric | full | 20270 | 0.235 | 0 | 0 | 5.128 | 0.284 | 7.163 | 0.138 |
 | det_taps | DET_TAPS=15 | 32332 | 0.370 | 0 | 0 | 2.631 | 0.421 | 6.200 | 0.156 |
-| dmp_stage | full | 31492 | 0.548 | 0 | 0 | 2.212 | 0.282 | 6.052 | 0.142 |
+| dmp_stage | full | 31706 | 0.552 | 0 | 0 | 0.588 | 0.268 | 2.475 | 0.147 |
 | dmp_proj | full | 13053 | 0.171 | 0 | 0 | 1.015 | 0.406 | 5.546 | 0.161 |
 | dmp_metric | full | 31796 | 0.389 | 0 | 0 | 0.630 | 0.282 | 5.377 | 0.144 |
 | dmp_demap | full | 23890 | 0.285 | 0 | 0 | 0.654 | 0.317 | 5.445 | 0.183 |
@@ -155,26 +155,22 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 | trk_rd_req | full | 18912 | 0.197 | 0 | 0 | 1.159 | 0.300 | 3.328 | 0.179 |
 | trk_rot | full | 23899 | 0.254 | 0 | 0 | 3.106 | 0.282 | 6.389 | 0.147 |
 | trk_wr | full | 14808 | 0.205 | 0 | 0 | 6.147 | 0.283 | 7.581 | 0.160 |
-| sch | NDESC=32 | 32447 | 0.571 | 0 | 0 | 0.954 | -0.084 | 4.203 | 0.091 |
-| ldpc | LDPC_LANES=8 | 36242 | 0.591 | 0 | 0 | -1.610 | 0.026 | 2.362 | -0.071 |
+| sch | NDESC=32 | 33401 | 0.586 | 0 | 0 | 0.700 | 0.070 | 2.882 | 0.156 |
+| ldpc | LDPC_LANES=8 | 36929 | 0.601 | 0 | 0 | 0.648 | -0.081 | 3.173 | -0.090 |
 | out | NVNO=2 NCAR=2 | 48705 | 0.911 | 0 | 0 | 0.584 | 0.499 | 2.792 | 0.212 |
 <!-- pnr table end -->
 
 ## Known issues
 
-- Layout: sch (32 descriptors) misses hold by 0.084 ns at the slow corner on one LLR buffer macro data input (`make pnr`, best of four runs on these sources: overflow at 40 um halos, -0.229 ns at 120 um, -0.084 ns with the macro hold hook at 0.5 ns, and -0.09 ns with one more repair after global routing), because the clock-tree estimate that hold repair uses puts the register clock tree up to 1 ns later against the macro tree than the routed wires do.
-- Layout: ldpc (8 lanes) on this revision misses setup by 1.61 ns at the slow corner and hold by 0.071 ns at the fast one against the current constraints (`make pnr_report`), because it was placed and repaired under the 30% port budgets and is timed against the split ones of Sign-off, section Port budgets, and was not run again in the session; hdr and dmp_stage were not laid out again under the split budgets for the same reason.
+- Layout: ldpc (8 lanes) misses hold by 0.081 ns at the slow corner and 0.090 ns at the fast one on the data and enable inputs of its sign and check-node SRAM macros (`make pnr_report`, +0.65 ns of setup, the best of four runs since the write-back fix, two of them stopped after global routing on setup), because its clock-tree hold hook covered only the posterior and FIFO macros, which had missed in the run before, and the matrix macro stays out of the hook, whose hold buffers cost the matrix address 1.3 ns of setup.
 - Layout: the lre lane-count knob is valid only for the `lre_corr` run, because `dbd_lre_weigh` assumes 8 lanes.
 - Timing: the parts that layout shrinks are timed at full size by `make synth` only, because no layout run holds them whole.
-- Timing: the layout rows of hdr, sch and dmp_stage were made under the 30% port budgets and have not been checked against the split budgets of Sign-off, section Port budgets, because their run folders are on another machine and this session's runs did not reach them.
 - Timing: the top-level nets, the reset from the synchronizer among them, and the reset wiring of the units laid out as sub-units are in no layout run, and the full reset trees of the reduced layouts are timed without wires only (`make synth`), because no layout holds the top level or a full large unit.
-- Timing: ports between the sub-units of one unit were not searched for logic on both sides (the port budgets cover unit ports only), and det_acq now drives its event code to det_ctx through a two-input select, because a disable late in the window must turn a result into 'carrier disabled' in its own clock.
+- Timing: 34 paths between the layout sub-units of det, lre and trk have logic on both sides of the port, and 8 pass logic at the unit top (the trk CORDIC's first stage among them), so no layout run bounds them and `make synth` of the unit times them without wires only (worst +3.16 ns, `make subunit_ports`), because split budgets for them would make the finished sub-unit runs stale.
 - Timing: at the fast corner the reset synchronizer flop alone (0.15 ns) is faster than the 0.20 ns minimum that the unit runs assume at `rst_n`, as is any flop-driven unit port, because `make synth` times the slow corner only.
-- Timing: `make synth` of det on the RTL of `4693195`, before the det fixes of this revision, gives +0.25 ns of unit setup (`u_samp.win_word` into `fill_word`), against +1.13 ns on `8e9996a`, and the whole-block step has not timed the reset release through the buffered block, because it needs 16 to 18 GB beside the layout runs.
 - Timing: `make synth` shows negative hold on the SRAM data inputs, because it times hold before hold repair.
 - Timing: unneeded fan-out register copies remain and some may merge, because the copies have not been reviewed against the block timing (Design review, DR-52).
 - Timing: the Gardner loop has no spare clock (13 of 14), and the det sample window allows 4 loop symbols in flight where the ring read would allow 6.
-- Synthesis and gate level: `make synth` of the whole block, `make gl_reset` and `make gl_test` ran on `8e9996a`, which differs from this revision in the fixes DR-61 to DR-68 (det, ldpc, out), because the whole-block runs take longer than the session had left and need 16 to 18 GB beside the layout runs.
 - Gate level: both checks ran on the block without buffers only, because the buffered block would need about 19 GB in Icarus (estimated from the unit runs of `make gl_reset`).
 - Area: ddc keeps 35,840 bits of halfband stage data in flops, because each output reads 11 taps of a stage at once.
 - Area: lre keeps its four preamble buffers (96 x 34 bits each) in flops (96,454 cells in the synthesis of `make pnr`), where SRAM macros would take less area.
@@ -190,7 +186,7 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 - Test gap: in the random scenarios a carrier enabled again carries no slot for the rest of the phase, because their enable writes are not aimed at a strobe, so the model does not know when the new epoch starts.
 - Test gap: `acq_overrun_crowd` and `acq_overrun_edge` predict which windows overrun from bounds on det's acquisition engine (0.75 to 1.5 times the specified clocks of a window, a span read within 640 clocks), because the specification gives those clocks only approximately.
 - Test gap: the overwritten check of a burst's symbol reads is not tested at its edge on a later Collect read or at the top level, because nothing that the det bench drives holds Collect behind the stream, and at the top level the read clocks depend on timing that the specification leaves free.
-- Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 16 of them too (`make test`).
+- Test gap: `target_throughput` does not require the records to pass their CRC, because at its Es/N0 the model fails 2 of them too (`make test`).
 - Test gap: the interrupt sweeps rest on the specified one-clock delay from status to line, because they take the set clock from the `irq` port.
 - Test gap: a status clear or mask write is swept over the clock DROP sets on 'no detect' drops only, because only their clock is fixed by the stimulus (`irq_drop_sweep`), so `irq_drop_reasons` and `irq_drop_more_reasons` aim no write at the set clock.
 - Test gap: 'overrun', 'plan conflict', 'carrier disabled' and 'flushed' drops are checked under a mask of DROP only, and the last three in one way each (`irq_drop_more_reasons`).
@@ -205,4 +201,4 @@ The CI rows and the target figures of `make test` are of `.ci/run` on a clean cl
 - Lint: dmp, sch, det_taps, det_sym, trk_est, trk_wr and trk_rd_sched share one loop index between always blocks, which `make synth` reports as multiply driven and `syn/flow_waivers.txt` waives, because giving each block its own index would make their layout runs stale (hdr, out, det_ctx and trk_rot now have one index per block).
 - Review: the round-robin searches of btp_scan, det_ctx, det_samp and trk_rd_sched wrap at 8 and det_acq's at a power of two, so they would stall at a reduced carrier or VNO count; every build of these units, layout included, is full size.
 - Review: the det power sums, the Gardner integrator and the out statistics counters add at full width in one clock after a registered operand, a loose reading of two-stage accumulators; the block has +1.03 ns of setup (`make synth`).
-- CI time: `.ci/run` took 47 minutes on the shared eight-core machine beside three layout runs (`994cd34`, 203 entries), and 70 minutes held to two cores with 148 entries (`e2c8c7b`), against the half-hour aim, because `make test` runs 63 top-level scenarios of about 80 CPU seconds each.
+- CI time: `.ci/run` took 42 minutes on the shared eight-core machine beside two layout runs and the whole-block gate-level test (`f4f5075`, 205 entries), and 70 minutes held to two cores with 148 entries (`e2c8c7b`), against the half-hour aim, because `make test` runs 63 top-level scenarios of about 80 CPU seconds each.
