@@ -350,7 +350,7 @@ Against these budgets the five units have this setup slack in ``make synth`` (sl
 The boundary paths are covered by the layout runs of both ends, each against its own share, and by the model and whole-block steps of ``make synth``, which time their sum without wires.
 None of these holds the top-level wiring between the units.
 The hdr, ldpc, sch, out and dmp_stage runs were made under these budgets (section Layout results).
-The ``hdr_code_pend`` loop is the tightest with wires: in the layouts of this revision, before detailed routing, hdr had +0.03 ns from ``ldpc_dir`` and +0.21 ns from its own registers at ``hdr_code_pend``, and ldpc +0.33 ns in all.
+The ``hdr_code_pend`` loop is the tightest with wires: in the layouts of this revision, before detailed routing, hdr had +0.03 ns from ``ldpc_dir`` and +0.21 ns from its own registers at ``hdr_code_pend``, and the worst path of ldpc had +0.33 ns.
 
 Ports between sub-units
 ~~~~~~~~~~~~~~~~~~~~~~~
